@@ -1,0 +1,2 @@
+rtl/common/bba_fifo_checker.sv
+rtl/common/bba_fifo_bind.sv
