@@ -1,0 +1,2 @@
+rtl/ingress/bba_ingress_checker.sv
+rtl/ingress/bba_ingress_bind.sv
