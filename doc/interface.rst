@@ -93,7 +93,8 @@ Every accepted sample increments the 32-bit sample counter, which wraps. A
 sample's index is the counter value before that increment, so the first sample
 after reset has index 0. Job timestamps compare against this index.
 
-If a sample arrives while the input FIFO is full, it is counted but lost, and
+If a sample arrives while the input FIFO holds four samples, it is counted but
+lost, even when a sample leaves the FIFO in the same cycle, and
 the ``INPUT_OVERFLOW`` status bit is set. A job that is taking samples at that
 moment is not told in this version of the block (see the known issues of the
 README).
@@ -110,7 +111,8 @@ job (section 5.5). ``pprot_i`` is ignored.
 
 ``pslverr_o`` is raised in the access phase of a transfer that:
 
-- addresses an offset that is not in the register map;
+- addresses an offset that is not in the register map, or is not a multiple
+  of four;
 - writes ``JOB_SUBMIT`` while the submit would be refused (section 6.2);
 - writes a slot register or the replica RAM of a code slot that a queued or
   running job uses (section 5.5).
@@ -285,7 +287,7 @@ Field                    Legal values
 M                        32 to 511
 L                        16 or 32
 K                        1 to 64
-M x L                    at most 16,368
+M x L                    at most 16,368 (always met, as 511 x 32 = 16,352)
 slot                     0 to 7, with a programmed code length
 window chip              below the slot's code length
 window secondary position below the slot's S
@@ -336,8 +338,17 @@ A write to ``ABORT`` with ``ALL`` = 0 ends the job whose tag equals ``TAG`` if
 that job is queued or is still taking samples. A job whose last sample has
 been taken reports normally. When no such job exists, ``ABORT_MISSED`` is set.
 A write with ``ALL`` = 1 ends the running job and every queued job. Each ended
-job gets an ABORTED report in its turn. Abort is described here for the
-register map, and the known issues of the README say how far it is built.
+job gets an ABORTED report in its turn.
+
+An aborted job at the head of the queue leaves the head at once, but it is
+ended about 10 cycles later, so that a start decided on the old head in the
+meantime still wins. Its slot stays in use until then. If the start wins,
+``ABORT_MISSED`` is set.
+
+This version ends queued jobs only. An abort that names the job taking
+samples, and an abort-all while a job is taking samples, set
+``ABORT_MISSED`` and leave that job running (see the known issues of the
+README).
 
 Reports
 =======
@@ -392,10 +403,9 @@ a job that started, and the programmed timestamp for a job that never started
 Doppler bin b (0 to L - 1) is the FFT bin b, so a residual carrier of f Hz
 after the mix appears at bin round(f M L / 16.368e6) modulo L.
 
-The neighborhood holds the nine cells of hypotheses peak - 1, peak and
-peak + 1 (in that order) at bins peak - 1, peak and peak + 1 modulo L (in that
-order), so ``NEIGHBOR[4]`` is the peak. A hypothesis outside 0 to 383 gives
-zeros.
+The neighborhood holds nine cells. ``NEIGHBOR[3 i + j]`` is the cell of
+hypothesis peak + i - 1 at bin peak + j - 1 modulo L, for i and j from 0 to 2,
+so ``NEIGHBOR[4]`` is the peak. A hypothesis outside 0 to 383 gives zeros.
 
 Processing, bit for bit
 =======================
@@ -543,8 +553,8 @@ The scan order is hypothesis 0 to 383, and within a hypothesis FFT position
 
 On noise, each cell of a one-segment dwell is close to exponentially
 distributed, so a multiplier of -ln(Pfa) gives a false-alarm rate near Pfa.
-For K segments, the multiplier comes from the chi-square distribution with 2 K
-degrees of freedom, scaled by 1/K.
+For K segments, the multiplier is the upper Pfa point of the chi-square
+distribution with 2 K degrees of freedom, divided by 2 K.
 
 Check points
 ============

@@ -73,7 +73,8 @@ Queue head
 The sequencer drives ``sequencer_head`` (``queue_head_t``) from flops: the
 oldest queued job, its record number and its descriptor. When the ingress
 reports a start or a LATE decision for that record, the head moves to the next
-queued job within four cycles, well inside one sample period.
+queued job within four cycles, well inside one sample period. Between two
+heads ``valid`` is low for two cycles.
 
 Ingress
 -------
@@ -85,7 +86,10 @@ applies the start rule of the interface specification to the head job, using
 decision on ``ingress_job_event`` (``job_event_t``) as a one-cycle pulse:
 ``start`` on the first sample of a job, ``late`` for a LATE decision, and
 ``last`` when the last sample of a job leaves the FIFO. ``sample_index`` is
-the index of the sample that caused the event.
+the index of the sample that caused the event. With the pop in cycle P,
+``start`` or ``late`` comes in cycle P + 2, ``last`` in cycle P + 3 and sweep
+slot 0 in cycle P + 6, so one sample can give a ``late`` pulse for the head
+job and then a ``last`` pulse for the running job.
 
 The mixed sample is then held on ``ingress_sweep`` (``sweep_t``) for 24
 consecutive cycles with ``slot`` counting 0 to 23. Samples outside a job

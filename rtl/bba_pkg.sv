@@ -21,7 +21,6 @@ package bba_pkg;
   localparam int unsigned RateWidth = 24;
   localparam int unsigned SineIndexWidth = 6;
   localparam int unsigned SineWidth = 7;
-  localparam int unsigned SineAmplitude = 40;
   localparam int unsigned MixShift = 4;
   localparam int unsigned MixWidth = 6;
 
@@ -35,7 +34,6 @@ package bba_pkg;
   localparam int unsigned SlotWidth = 5;
   localparam int unsigned MWidth = 9;
   localparam int unsigned MMin = 32;
-  localparam int unsigned MMax = 511;
   localparam int unsigned LMax = 32;
   localparam int unsigned PointWidth = 5;
   localparam int unsigned KWidth = 7;
@@ -51,7 +49,6 @@ package bba_pkg;
   localparam int unsigned ChipWidth = 11;
   localparam int unsigned CodeLengthMin = 127;
   localparam int unsigned CodeLengthMax = 2046;
-  localparam int unsigned ChipsPerSlot = 2048;
   localparam int unsigned SecCodeMax = 32;
   localparam int unsigned SecLengthWidth = 6;
   localparam int unsigned SecIndexWidth = 5;
@@ -59,7 +56,6 @@ package bba_pkg;
   localparam int unsigned ReplicaWordWidth = 64;
   localparam int unsigned ReplicaDepth = 256;
   localparam int unsigned ReplicaAddrWidth = 8;
-  localparam int unsigned ReplicaApbWords = 64;
   localparam int unsigned ReplicaApbWordWidth = 6;
 
   // ===========================================================================
@@ -88,7 +84,6 @@ package bba_pkg;
   localparam int unsigned SumWidth = 38;
   localparam int unsigned CrossWidth = 14;
   localparam int unsigned ThresholdWidth = 24;
-  localparam int unsigned ThresholdFracWidth = 16;
   localparam int unsigned NeighborCount = 9;
 
   // ===========================================================================

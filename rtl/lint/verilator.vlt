@@ -5,3 +5,7 @@
 
 // Bound checkers disable their assertions with the asynchronous reset
 lint_off -rule SYNCASYNCNET
+
+// Testbench check points, read by hierarchical reference only
+lint_off -rule UNUSEDSIGNAL -file "*/bba_top.sv" -match "*power_check*"
+lint_off -rule UNUSEDSIGNAL -file "*/bba_top.sv" -match "*final_check*"

@@ -1,0 +1,139 @@
+==============================================
+Brownbul-ACQ acquisition engine: design review
+==============================================
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second reading of the plan added four more
+cases. Each finding below gives the failing case, its severity, the fix that
+is now part of the specification and the test or run that covers it. A
+covering test marked as planned is not yet in the suite and is tracked in the
+known issues of the README.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 38 10 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 1
+     - A job timed inside the previous dwell is switched in too early, or
+       waits 2^32 samples for the counter to come round, and an unsigned
+       passed-test fails across the counter wrap.
+     - hang or corruption
+     - The start rule is applied on every sample with a signed 32-bit
+       difference, a job that cannot start on its sample is LATE, and
+       timestamps are at most 2^31 - 1 samples ahead.
+     - planned: timestamp inside the previous dwell and across the wrap
+   * - 2
+     - An OVERRUN job left a buffer in WRITE and its map hold was never
+       released, so every later job overran. Five jobs could need four
+       contexts.
+     - hang, lost report
+     - OVERRUN is cleaned up like abort, a map token replaces the sweep gate,
+       a report register decouples the map from the result FIFO, and job
+       records replace the context limit.
+     - planned: TREADY held low across jobs, input overflow mid-segment
+   * - 3
+     - An abort meant for one job lands a cycle after its last sample and
+       aborts the next job.
+     - wrong job aborted
+     - Abort names a job tag, an abort that finds no abortable job sets
+       ``ABORT_MISSED``, and an abort-all bit is provided.
+     - planned: abort swept over the 24 cycles around a job boundary
+   * - 4
+     - A reset in the middle of a report leaves a fragment that a consumer
+       outside the reset joins to the next report.
+     - corrupted report
+     - Every report starts with a start code, its beat count and a
+       sequence number.
+     - planned: reset in mid-report
+   * - 5
+     - The secondary chip stepped once per code period instead of once per
+       millisecond, 4 to 16 times too fast for the test codes.
+     - missed requirement
+     - A per-slot secondary chip length S and a position counter modulo S
+       beside the chip index.
+     - ``test_corners``: 511-chip code with S = 2,046 and a transition
+       inside a segment
+   * - 6
+     - Halving every FFT stage bounds the magnitude but not the components,
+       so a stepped-phase full-scale frame wraps the 18-bit word.
+     - data corruption
+     - One guard bit above the normalized input and saturation at the
+       twiddle outputs, the same in the model.
+     - FFT unit test with full-scale diagonal and stepped-phase frames, and
+       the top-level strong-signal test
+   * - 7
+     - A 256 x 32 replica macro holds only four of the eight slots.
+     - missed requirement
+     - One 256 x 64 macro with 64 chips per word.
+     - ``test_corners``: all eight slots loaded, job on slot 7
+   * - 8
+     - The job-boundary hold of the map applies up to M x L = 548 at L = 16,
+       not only at 512 samples.
+     - lesser
+     - Condition restated; the worst single-segment report comes within
+       7,584 cycles.
+     - planned: L = 32 job followed by K = 1, L = 16 jobs at M = 32, 33, 34
+   * - 9
+     - A full input FIFO adds up to 72 cycles to the report latency.
+     - lesser
+     - Budget row annotated; 13,308 cycles worst case at L = 32.
+     - planned: input jitter that fills the FIFO at the dwell's end
+   * - 10
+     - Codes shorter than 192 chips appear more than once in the window, so
+       the second peak is an alias of the peak.
+     - lesser
+     - Stated in the specification, and the tests expect it.
+     - ``test_corners``: 127-chip code
+   * - 11
+     - LATE and aborted jobs have nowhere to wait for their turn to report,
+       so a LATE job at the queue head makes a correctly timed job behind
+       it LATE too, and waiting records have no bound.
+     - lost report
+     - Sixteen job records in submission order, taken at submit and freed
+       when the report enters the result FIFO. LATE and aborted jobs leave
+       the queue at once, and a submit is refused when every record is in
+       use.
+     - planned: job timed inside a running dwell followed by a job timed
+       for the sample after it
+   * - 12
+     - A code slot rewritten while a queued or running job uses it gives a
+       wrong peak with no error.
+     - data corruption
+     - Writes to the slot registers and replica RAM of a slot in use are
+       refused with ``pslverr_o``, and a submit checks the window start
+       against the slot's lengths.
+     - planned: register test writing a slot in use
+   * - 13
+     - The asynchronous reset release was not synchronized, so flops could
+       leave reset on different edges.
+     - corrupted state
+     - A wrapped two-stage reset synchronizer releases every flop on the
+       same edge, and no port accepts a transfer while it holds reset.
+     - planned: APB access and sample in the first cycle after reset
+   * - 14
+     - The direction of the code window was open, and the preload text
+       contradicted the shift rule.
+     - wrong code phase
+     - Hypothesis n is n half-chips earlier than the window start, and the
+       preload fills the window walking back from the window start.
+     - ``test_basic``: single jobs with the signal placed at a chosen
+       hypothesis
+
+Checks that held
+================
+
+The reviewers recomputed the accumulator and dump widths, 24-bit accumulation
+over 64 segments, the 38-bit sum, the port schedules of the corner-turn and
+map macros, the sweep rate, the ping-pong turnaround for chains of L = 32 and
+L = 16 jobs and the report budget of 13,236 cycles at L = 32, and found them
+sound. The 6-bit mix costs about 0.12 dB rms on a peak at threshold.
