@@ -141,7 +141,8 @@ The reader takes full buffers in order. Before the first buffer of a job
 ``corner_detector_map_take`` with the first point. It then sends the 384
 frames of the buffer on ``corner_fft_point`` (``point_t``), one point per
 cycle in dump order, hypotheses in ascending order, with no gap inside a
-frame. The tag carries the block exponent, the dwell scale (on the final
+frame. Every tag field other than ``point`` and the four markers is constant
+over a frame. The tag carries the block exponent, the dwell scale (on the final
 segment), L and the frame and segment markers.
 
 FFT
