@@ -192,7 +192,7 @@ Register            Bits    Field             Description
 ``JOB_WINDOW``      11      ``HALF``          half-chip
 ``JOB_WINDOW``      10:0    ``CHIP``          chip index
 ``JOB_CARRIER``     31:0    ``FREQ``          signed, cycles per sample times 2^32
-``JOB_RATE``        23:0    ``RATE``          signed, see section 7.2
+``JOB_RATE``        23:0    ``RATE``          signed, see section 8.1
 ``JOB_CODE_RATE``   31:0    ``RATE``          half-chips per sample times 2^32
 ``JOB_THRESHOLD``   23:0    ``MULT``          unsigned, 8 integer and 16 fraction bits
 ``JOB_START``       31:0    ``TIME``          sample index of the first sample
