@@ -96,8 +96,7 @@ after reset has index 0. Job timestamps compare against this index.
 If a sample arrives while the input FIFO holds four samples, it is counted but
 lost, even when a sample leaves the FIFO in the same cycle, and
 the ``INPUT_OVERFLOW`` status bit is set. A job that is taking samples at that
-moment is not told in this version of the block (see the known issues of the
-README).
+moment ends with status OVERRUN (section 6.5).
 
 APB4 interface
 ==============
@@ -345,10 +344,18 @@ ended about 10 cycles later, so that a start decided on the old head in the
 meantime still wins. Its slot stays in use until then. If the start wins,
 ``ABORT_MISSED`` is set.
 
-This version ends queued jobs only. An abort that names the job taking
-samples, and an abort-all while a job is taking samples, set
-``ABORT_MISSED`` and leave that job running (see the known issues of the
-README).
+An aborted job that was taking samples ends before the next sample that
+leaves the input FIFO, and that sample can start the next job. Its partial
+results are dropped, and the next job starts clean.
+
+Overrun
+-------
+
+A job that is taking samples ends with status OVERRUN when a sample is lost
+to a full input FIFO, or when one of its segments finds both corner-turn
+buffers taken. The second case arises when the result stream is held, so the
+detector's report register stays full and the map is not released. It is
+cleaned up as an abort, so the engine recovers as soon as the stream drains.
 
 Reports
 =======

@@ -138,7 +138,8 @@ written.
 
 The reader takes full buffers in order. Before the first buffer of a job
 (segment 0) it waits for ``detector_corner_map_busy`` to be low and pulses
-``corner_detector_map_take`` with the first point. It then sends the 384
+``corner_detector_map_take`` with the first point, with the job's record on
+``corner_detector_map_record``. It then sends the 384
 frames of the buffer on ``corner_fft_point`` (``point_t``), one point per
 cycle in dump order, hypotheses in ascending order, with no gap inside a
 frame. Every tag field other than ``point`` and the four markers is constant
@@ -175,6 +176,45 @@ submit, running from its ``start`` event, and finished when its report is known
 (LATE at once, DONE when the detector offers the result). The oldest record's
 report is assembled into the result FIFO when it is finished and the FIFO has
 room for a whole report. The record is then freed.
+
+Job end and cleanup
+-------------------
+
+A job that is taking samples is ended early by an abort, by an input FIFO
+overflow or by a segment that finds no free buffer (OVERRUN). The sequencer
+sends ``sequencer_ingress_stop`` (``job_stop_t``, a one-cycle pulse) with the
+job's record. The ingress keeps the request until its next pop. If the job is
+still taking samples then and the popped sample is not its last one, the job
+ends before that sample, which is then handled as a sample outside a job (the
+start rule applies to it), and the ingress reports ``last`` with ``stopped``
+set and the index of that sample. Otherwise the request is dropped, the job
+reports normally and an abort sets ``ABORT_MISSED``.
+
+On ``last`` with ``stopped`` the sequencer finishes the record with status
+ABORTED or OVERRUN and pulses ``sequencer_flush`` (``job_flush_t``) with the
+record. From that cycle the corner turn and the detector drop every trace of
+the record:
+
+- the writer returns a buffer it holds for the record to FREE and ignores the
+  record's later dumps, which can still come from the sweep in progress;
+- the reader frees the record's full buffers, and a buffer it is reading is
+  finished at the end of the current frame and freed;
+- the detector drops the record's frames, which can still come out of the FFT,
+  clears its accumulation state and releases the map token if the record
+  holds it.
+
+A unit stops dropping a record when the ingress reports a new ``start`` for
+it, which can only happen after the record's report has left. A job whose
+last sample has been taken is never stopped, so the detector never sees a
+flush for a job in its final pass or sweep.
+
+Start bound
+-----------
+
+While samples arrive at the nominal rate, an immediate job that reaches the
+head of the queue while no job is taking samples starts within 400 cycles:
+at most 256 cycles of preload, four samples in the input FIFO and one sample
+period.
 
 Pipeline and budget
 ===================

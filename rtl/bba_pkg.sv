@@ -187,9 +187,22 @@ package bba_pkg;
     logic                        start;
     logic                        late;
     logic                        last;
+    logic                        stopped;
     logic [RecordWidth-1:0]      record;
     logic [SampleCountWidth-1:0] sample_index;
   } job_event_t;
+
+  // Sequencer to ingress: end the job taking samples
+  typedef struct packed {
+    logic                   valid;
+    logic [RecordWidth-1:0] record;
+  } job_stop_t;
+
+  // Sequencer to corner turn and detector: drop every trace of a job
+  typedef struct packed {
+    logic                   valid;
+    logic [RecordWidth-1:0] record;
+  } job_flush_t;
 
   // ===========================================================================
   // Ingress to correlator and code window: one sweep cycle

@@ -51,6 +51,8 @@ module bba_top
   // ===========================================================================
   queue_head_t                             sequencer_head;
   job_event_t                              ingress_job_event;
+  job_stop_t                               sequencer_ingress_stop;
+  job_flush_t                              sequencer_flush;
   sweep_t                                  ingress_sweep;
   logic             [SampleCountWidth-1:0] ingress_sequencer_count;
   logic                                    ingress_sequencer_overflow;
@@ -68,6 +70,7 @@ module bba_top
 
   point_t                                  corner_fft_point;
   logic                                    corner_detector_map_take;
+  logic             [     RecordWidth-1:0] corner_detector_map_record;
   logic                                    detector_corner_map_busy;
   logic                                    corner_sequencer_overrun;
   logic             [     RecordWidth-1:0] corner_sequencer_overrun_record;
@@ -96,6 +99,7 @@ module bba_top
       .sample_i_i                     (sample_i_i),
       .sample_q_i                     (sample_q_i),
       .sequencer_ingress_head_i       (sequencer_head),
+      .sequencer_ingress_stop_i       (sequencer_ingress_stop),
       .window_ingress_preload_done_i  (window_ingress_preload_done),
       .window_ingress_preload_record_i(window_ingress_preload_record),
       .ingress_job_event_o            (ingress_job_event),
@@ -145,9 +149,12 @@ module bba_top
       .clk_i                            (clk_i),
       .rst_ni                           (rst_n),
       .correlator_corner_dump_i         (correlator_corner_dump),
+      .ingress_corner_event_i           (ingress_job_event),
+      .sequencer_corner_flush_i         (sequencer_flush),
       .corner_fft_point_o               (corner_fft_point),
       .detector_corner_map_busy_i       (detector_corner_map_busy),
       .corner_detector_map_take_o       (corner_detector_map_take),
+      .corner_detector_map_record_o     (corner_detector_map_record),
       .corner_sequencer_overrun_o       (corner_sequencer_overrun),
       .corner_sequencer_overrun_record_o(corner_sequencer_overrun_record)
   );
@@ -171,7 +178,10 @@ module bba_top
       .clk_i                            (clk_i),
       .rst_ni                           (rst_n),
       .fft_detector_spectrum_i          (fft_detector_spectrum),
+      .ingress_detector_event_i         (ingress_job_event),
+      .sequencer_detector_flush_i       (sequencer_flush),
       .corner_detector_map_take_i       (corner_detector_map_take),
+      .corner_detector_map_record_i     (corner_detector_map_record),
       .detector_corner_map_busy_o       (detector_corner_map_busy),
       .detector_sequencer_record_o      (detector_sequencer_record),
       .sequencer_detector_threshold_i   (sequencer_detector_threshold),
@@ -204,6 +214,8 @@ module bba_top
       .pslverr_o                        (pslverr_o),
       .sequencer_head_o                 (sequencer_head),
       .ingress_sequencer_event_i        (ingress_job_event),
+      .sequencer_ingress_stop_o         (sequencer_ingress_stop),
+      .sequencer_flush_o                (sequencer_flush),
       .ingress_sequencer_count_i        (ingress_sequencer_count),
       .ingress_sequencer_overflow_i     (ingress_sequencer_overflow),
       .ingress_sequencer_running_i      (ingress_sequencer_running),
