@@ -9,12 +9,16 @@ module bba_corner_reader
     input logic clk_i,
     input logic rst_ni,
 
+    input job_flush_t sequencer_reader_flush_i,
+
     // Ownership
     input  logic                                state_reader_full_i,
     input  logic         [BufferIndexWidth-1:0] state_reader_full_buffer_i,
     input  buffer_desc_t                        state_reader_full_desc_i,
     output logic                                reader_state_release_o,
     output logic         [BufferIndexWidth-1:0] reader_state_release_buffer_o,
+    output logic                                reader_state_busy_o,
+    output logic         [BufferIndexWidth-1:0] reader_state_busy_buffer_o,
 
     // Exponent lookup
     output logic [BufferIndexWidth-1:0] reader_exponent_buffer_o,
@@ -26,9 +30,10 @@ module bba_corner_reader
     input  logic [BufferCount-1:0][BlockCount-1:0][HalfCount-1:0][WordWidth-1:0] buffer_reader_rdata_i,
 
     // Map token and frames
-    input  logic   detector_reader_map_busy_i,
-    output logic   reader_detector_map_take_o,
-    output point_t reader_fft_point_o
+    input  logic                     detector_reader_map_busy_i,
+    output logic                     reader_detector_map_take_o,
+    output logic   [RecordWidth-1:0] reader_detector_map_record_o,
+    output point_t                   reader_fft_point_o
 );
 
   // ===========================================================================
@@ -40,15 +45,29 @@ module bba_corner_reader
   logic                                take_q;
   logic         [        HypWidth-1:0] hyp_q;
   logic         [      PointWidth-1:0] point_q;
+  logic                                abandon_q;
   logic                                start;
   logic                                frame_last;
   logic                                buffer_done;
+  job_flush_t                          flush;
+  logic                                flush_full;
+  logic                                flush_active;
+
+  assign flush = sequencer_reader_flush_i;
+
+  // A full buffer of a flushed job is freed by the state, not started
+  assign flush_full = flush.valid && flush.record == state_reader_full_desc_i.record;
+  assign flush_active = active_q && flush.valid && flush.record == desc_q.record;
 
   // The first buffer of a job waits for the map token
-  assign start       = !active_q && state_reader_full_i &&
-                       (state_reader_full_desc_i.segment != '0 || !detector_reader_map_busy_i);
+  assign start = !active_q && state_reader_full_i && !flush_full &&
+                 (state_reader_full_desc_i.segment != '0 || !detector_reader_map_busy_i);
   assign frame_last = point_q == {desc_q.l32, {(PointWidth - 1) {1'b1}}};
-  assign buffer_done = active_q && frame_last && hyp_q == HypWidth'(LastHyp);
+
+  // A flushed buffer ends with the frame in progress, because the FFT takes
+  // whole frames only
+  assign buffer_done = active_q && frame_last &&
+                       (hyp_q == HypWidth'(LastHyp) || abandon_q || flush_active);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,6 +76,16 @@ module bba_corner_reader
       active_q <= 1'b1;
     end else if (buffer_done) begin
       active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandon_q <= 1'b0;
+    end else if (buffer_done) begin
+      abandon_q <= 1'b0;
+    end else if (flush_active) begin
+      abandon_q <= 1'b1;
     end
   end
 
@@ -84,6 +113,8 @@ module bba_corner_reader
   // write it until two cycles later, after that word has left the macro.
   assign reader_state_release_o        = buffer_done;
   assign reader_state_release_buffer_o = buffer_q;
+  assign reader_state_busy_o           = active_q;
+  assign reader_state_busy_buffer_o    = buffer_q;
 
   // ===========================================================================
   // Frame counters
@@ -145,7 +176,7 @@ module bba_corner_reader
       data_take_q  <= 1'b0;
     end else begin
       data_valid_q <= active_q;
-      data_take_q  <= active_q && take_q;
+      data_take_q  <= active_q && take_q && !flush_active;
     end
   end
 
@@ -192,15 +223,20 @@ module bba_corner_reader
 
   assign data_value = data_word[data_lane_q*DumpValueWidth+:DumpValueWidth];
 
+  // A job flushed after its first read still sends that frame, without the
+  // map take, so that the detector never sees a take after the flush.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reader_fft_point_o.valid   <= 1'b0;
       reader_detector_map_take_o <= 1'b0;
     end else begin
-      reader_fft_point_o.valid   <= data_valid_q;
-      reader_detector_map_take_o <= data_take_q;
+      reader_fft_point_o.valid <= data_valid_q;
+      reader_detector_map_take_o <= data_take_q &&
+                                    !(flush.valid && flush.record == data_tag_q.record);
     end
   end
+
+  assign reader_detector_map_record_o = reader_fft_point_o.tag.record;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,6 +9,8 @@ module bba_corner_state
     input logic clk_i,
     input logic rst_ni,
 
+    input job_flush_t sequencer_state_flush_i,
+
     // Writer requests
     input logic                                writer_state_take_i,
     input logic         [BufferIndexWidth-1:0] writer_state_take_buffer_i,
@@ -16,10 +18,14 @@ module bba_corner_state
     input logic                                writer_state_handoff_i,
     input logic         [BufferIndexWidth-1:0] writer_state_handoff_buffer_i,
     input buffer_desc_t                        writer_state_handoff_desc_i,
+    input logic                                writer_state_return_i,
+    input logic         [BufferIndexWidth-1:0] writer_state_return_buffer_i,
 
     // Reader requests
     input logic                        reader_state_release_i,
     input logic [BufferIndexWidth-1:0] reader_state_release_buffer_i,
+    input logic                        reader_state_busy_i,
+    input logic [BufferIndexWidth-1:0] reader_state_busy_buffer_i,
 
     // Ownership
     output logic                                state_writer_free_o,
@@ -37,6 +43,18 @@ module bba_corner_state
   logic          [BufferIndexWidth-1:0] last_handoff_q;
 
   for (genvar buffer = 0; buffer < BufferCount; buffer++) begin : g_buffer
+    logic flush_free;
+    logic buffer_freed;
+
+    // A flush frees a full buffer of its job at once. The buffer the reader
+    // is on is freed by the reader after the frame in progress.
+    assign flush_free = sequencer_state_flush_i.valid && state_q[buffer] == BufferRead &&
+                        desc_q[buffer].record == sequencer_state_flush_i.record &&
+                        !(reader_state_busy_i && reader_state_busy_buffer_i == buffer);
+
+    assign buffer_freed = writer_state_return_i && writer_state_return_buffer_i == buffer ||
+                          reader_state_release_i && reader_state_release_buffer_i == buffer ||
+                          flush_free;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -45,13 +63,13 @@ module bba_corner_state
         state_q[buffer] <= BufferWrite;
       end else if (writer_state_handoff_i && writer_state_handoff_buffer_i == buffer) begin
         state_q[buffer] <= BufferRead;
-      end else if (reader_state_release_i && reader_state_release_buffer_i == buffer) begin
+      end else if (buffer_freed) begin
         state_q[buffer] <= BufferFree;
       end
     end
 
-    // The owner's record is kept from the take on, so that every buffer of a
-    // job can be found by record in either state.
+    // The owner's record is kept from the take on. A flush matches it on full
+    // buffers only, as the writer returns the buffer it holds by itself.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         desc_q[buffer] <= '0;

@@ -9,11 +9,14 @@ module bba_corner_turn
     input logic clk_i,
     input logic rst_ni,
 
-    input  dump_t  correlator_corner_dump_i,
-    output point_t corner_fft_point_o,
+    input  dump_t      correlator_corner_dump_i,
+    input  job_event_t ingress_corner_event_i,
+    input  job_flush_t sequencer_corner_flush_i,
+    output point_t     corner_fft_point_o,
 
-    input  logic detector_corner_map_busy_i,
-    output logic corner_detector_map_take_o,
+    input  logic                   detector_corner_map_busy_i,
+    output logic                   corner_detector_map_take_o,
+    output logic [RecordWidth-1:0] corner_detector_map_record_o,
 
     output logic                   corner_sequencer_overrun_o,
     output logic [RecordWidth-1:0] corner_sequencer_overrun_record_o
@@ -38,11 +41,15 @@ module bba_corner_turn
   logic writer_state_handoff;
   logic [BufferIndexWidth-1:0] writer_state_handoff_buffer;
   buffer_desc_t writer_state_handoff_desc;
+  logic writer_state_return;
+  logic [BufferIndexWidth-1:0] writer_state_return_buffer;
   buffer_write_t writer_buffer_write;
   exponent_update_t writer_exponent_update;
 
   logic reader_state_release;
   logic [BufferIndexWidth-1:0] reader_state_release_buffer;
+  logic reader_state_busy;
+  logic [BufferIndexWidth-1:0] reader_state_busy_buffer;
   logic [BufferIndexWidth-1:0] reader_exponent_buffer;
   logic [HypWidth-1:0] reader_exponent_hyp;
   logic [ExpWidth-1:0] exponent_reader_value;
@@ -56,14 +63,19 @@ module bba_corner_turn
   bba_corner_state u_state (
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
+      .sequencer_state_flush_i      (sequencer_corner_flush_i),
       .writer_state_take_i          (writer_state_take),
       .writer_state_take_buffer_i   (writer_state_take_buffer),
       .writer_state_take_record_i   (writer_state_take_record),
       .writer_state_handoff_i       (writer_state_handoff),
       .writer_state_handoff_buffer_i(writer_state_handoff_buffer),
       .writer_state_handoff_desc_i  (writer_state_handoff_desc),
+      .writer_state_return_i        (writer_state_return),
+      .writer_state_return_buffer_i (writer_state_return_buffer),
       .reader_state_release_i       (reader_state_release),
       .reader_state_release_buffer_i(reader_state_release_buffer),
+      .reader_state_busy_i          (reader_state_busy),
+      .reader_state_busy_buffer_i   (reader_state_busy_buffer),
       .state_writer_free_o          (state_writer_free),
       .state_writer_free_buffer_o   (state_writer_free_buffer),
       .state_reader_full_o          (state_reader_full),
@@ -78,6 +90,8 @@ module bba_corner_turn
       .clk_i                            (clk_i),
       .rst_ni                           (rst_ni),
       .correlator_writer_dump_i         (correlator_corner_dump_i),
+      .ingress_writer_event_i           (ingress_corner_event_i),
+      .sequencer_writer_flush_i         (sequencer_corner_flush_i),
       .state_writer_free_i              (state_writer_free),
       .state_writer_free_buffer_i       (state_writer_free_buffer),
       .writer_state_take_o              (writer_state_take),
@@ -86,6 +100,8 @@ module bba_corner_turn
       .writer_state_handoff_o           (writer_state_handoff),
       .writer_state_handoff_buffer_o    (writer_state_handoff_buffer),
       .writer_state_handoff_desc_o      (writer_state_handoff_desc),
+      .writer_state_return_o            (writer_state_return),
+      .writer_state_return_buffer_o     (writer_state_return_buffer),
       .writer_buffer_write_o            (writer_buffer_write),
       .writer_exponent_update_o         (writer_exponent_update),
       .writer_sequencer_overrun_o       (corner_sequencer_overrun_o),
@@ -151,11 +167,14 @@ module bba_corner_turn
   bba_corner_reader u_reader (
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
+      .sequencer_reader_flush_i     (sequencer_corner_flush_i),
       .state_reader_full_i          (state_reader_full),
       .state_reader_full_buffer_i   (state_reader_full_buffer),
       .state_reader_full_desc_i     (state_reader_full_desc),
       .reader_state_release_o       (reader_state_release),
       .reader_state_release_buffer_o(reader_state_release_buffer),
+      .reader_state_busy_o          (reader_state_busy),
+      .reader_state_busy_buffer_o   (reader_state_busy_buffer),
       .reader_exponent_buffer_o     (reader_exponent_buffer),
       .reader_exponent_hyp_o        (reader_exponent_hyp),
       .exponent_reader_value_i      (exponent_reader_value),
@@ -163,6 +182,7 @@ module bba_corner_turn
       .buffer_reader_rdata_i        (buffer_reader_rdata),
       .detector_reader_map_busy_i   (detector_corner_map_busy_i),
       .reader_detector_map_take_o   (corner_detector_map_take_o),
+      .reader_detector_map_record_o (corner_detector_map_record_o),
       .reader_fft_point_o           (corner_fft_point_o)
   );
 

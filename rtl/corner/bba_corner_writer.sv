@@ -11,6 +11,10 @@ module bba_corner_writer
 
     input dump_t correlator_writer_dump_i,
 
+    // Job starts and flushes
+    input job_event_t ingress_writer_event_i,
+    input job_flush_t sequencer_writer_flush_i,
+
     // Ownership
     input  logic                                state_writer_free_i,
     input  logic         [BufferIndexWidth-1:0] state_writer_free_buffer_i,
@@ -20,6 +24,8 @@ module bba_corner_writer
     output logic                                writer_state_handoff_o,
     output logic         [BufferIndexWidth-1:0] writer_state_handoff_buffer_o,
     output buffer_desc_t                        writer_state_handoff_desc_o,
+    output logic                                writer_state_return_o,
+    output logic         [BufferIndexWidth-1:0] writer_state_return_buffer_o,
 
     // Buffer and exponent table writes
     output buffer_write_t    writer_buffer_write_o,
@@ -31,9 +37,42 @@ module bba_corner_writer
 );
 
   // ===========================================================================
+  // Flushed records
+  // ===========================================================================
+  dump_t                        dump;
+  job_flush_t                   flush;
+  logic                         dump_flushed;
+  logic                         dump_live;
+  logic       [RecordCount-1:0] record_flushed_q;
+
+  assign dump  = correlator_writer_dump_i;
+  assign flush = sequencer_writer_flush_i;
+
+  for (genvar record = 0; record < RecordCount; record++) begin : g_record
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        record_flushed_q[record] <= 1'b0;
+      end else if (flush.valid && flush.record == record) begin
+        record_flushed_q[record] <= 1'b1;
+      end else if (ingress_writer_event_i.start && ingress_writer_event_i.record == record) begin
+        record_flushed_q[record] <= 1'b0;
+      end
+    end
+  end
+
+  // Dumps of a flushed job can trail the flush by up to one sweep
+  assign dump_flushed = record_flushed_q[dump.record] || flush.valid && flush.record == dump.record;
+  assign dump_live = dump.valid && !dump_flushed;
+
+  // Only the start of an event is used
+  logic unused_event;
+
+  assign unused_event = ^{ingress_writer_event_i.late, ingress_writer_event_i.last,
+                          ingress_writer_event_i.stopped, ingress_writer_event_i.sample_index};
+
+  // ===========================================================================
   // Segment start and buffer take
   // ===========================================================================
-  dump_t                               dump;
   logic                                segment_start;
   logic                                segment_dropped;
   logic                                segment_accept;
@@ -44,9 +83,9 @@ module bba_corner_writer
   logic                                drop_valid_q;
   logic         [     RecordWidth-1:0] drop_record_q;
   logic                                handoff;
+  logic                                flush_owned;
 
-  assign dump = correlator_writer_dump_i;
-  assign segment_start = dump.valid && dump.slot == '0 && dump.dump == '0;
+  assign segment_start = dump_live && dump.slot == '0 && dump.dump == '0;
 
   // Once a job has lost a segment its later segments are dropped too
   assign segment_dropped = drop_valid_q && dump.record == drop_record_q && dump.segment != '0;
@@ -64,10 +103,16 @@ module bba_corner_writer
       owned_q <= 1'b0;
     end else if (writer_state_take_o) begin
       owned_q <= 1'b1;
-    end else if (handoff) begin
+    end else if (handoff || writer_state_return_o) begin
       owned_q <= 1'b0;
     end
   end
+
+  // A flush of the owner's job returns the buffer to FREE. A segment of
+  // another job that starts in the same cycle keeps it instead, as a restart.
+  assign flush_owned                  = owned_q && flush.valid && flush.record == desc_q.record;
+  assign writer_state_return_o        = flush_owned && !segment_start;
+  assign writer_state_return_buffer_o = buffer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,7 +175,7 @@ module bba_corner_writer
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= dump.valid;
+      write_valid_q <= dump_live;
     end
   end
 
@@ -139,7 +184,7 @@ module bba_corner_writer
       write_slot_q <= '0;
       write_dump_q <= '0;
       write_l32_q  <= 1'b0;
-    end else if (dump.valid) begin
+    end else if (dump_live) begin
       write_slot_q <= dump.slot;
       write_dump_q <= dump.dump;
       write_l32_q  <= dump.l32;
@@ -147,7 +192,7 @@ module bba_corner_writer
   end
 
   always_ff @(posedge clk_i) begin
-    if (dump.valid) begin
+    if (dump_live) begin
       write_lane_q <= dump.lane;
     end
   end
@@ -200,7 +245,7 @@ module bba_corner_writer
     end
   end
 
-  assign writer_exponent_update_o.valid    = exponent_valid_q;
+  assign writer_exponent_update_o.valid    = exponent_valid_q && owned_q;
   assign writer_exponent_update_o.buffer   = buffer_q;
   assign writer_exponent_update_o.slot     = exponent_slot_q;
   assign writer_exponent_update_o.first    = exponent_first_q;
@@ -252,7 +297,7 @@ module bba_corner_writer
   // ===========================================================================
   // Handoff after the last exponent update of the segment
   // ===========================================================================
-  assign handoff                       = exponent_last_q && owned_q;
+  assign handoff                       = exponent_last_q && owned_q && !flush_owned;
   assign writer_state_handoff_o        = handoff;
   assign writer_state_handoff_buffer_o = buffer_q;
 
