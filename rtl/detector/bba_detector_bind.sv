@@ -3,15 +3,27 @@
 // =============================================================================
 
 bind bba_detector bba_detector_checker u_detector_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .fft_valid_i    (fft_detector_spectrum_i.valid),
-    .map_take_i     (corner_detector_map_take_i),
-    .map_busy_i     (detector_corner_map_busy_o),
-    .sweep_map_req_i(sweep_map_req),
-    .result_valid_i (detector_sequencer_result_valid_o),
-    .result_ready_i (sequencer_detector_result_ready_i),
-    .result_i       (detector_sequencer_result_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .spectrum_valid_i (fft_detector_spectrum_i.valid),
+    .spectrum_first_i (fft_detector_spectrum_i.tag.frame_first),
+    .spectrum_record_i(fft_detector_spectrum_i.tag.record),
+    .spectrum_lane_i  (fft_detector_spectrum_i.tag.point[bba_detector_pkg::LaneWidth-1:0]),
+    .kept_valid_i     (drop_power_spectrum.valid),
+    .power_valid_i    (detector_power_check_o.valid),
+    .power_record_i   (detector_power_check_o.tag.record),
+    .start_i          (ingress_detector_event_i.start),
+    .start_record_i   (ingress_detector_event_i.record),
+    .flush_i          (sequencer_detector_flush_i),
+    .map_take_i       (corner_detector_map_take_i),
+    .map_busy_i       (detector_corner_map_busy_o),
+    .map_record_i     (map_record_q),
+    .map_write_i      (accum_map_write.req),
+    .sweep_active_i   (sweep_active_q),
+    .sweep_map_req_i  (sweep_map_req),
+    .result_valid_i   (detector_sequencer_result_valid_o),
+    .result_ready_i   (sequencer_detector_result_ready_i),
+    .result_i         (detector_sequencer_result_o)
 );
 
 bind bba_nc_map bba_nc_map_checker u_nc_map_checker (

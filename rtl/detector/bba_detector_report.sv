@@ -16,15 +16,24 @@ module bba_detector_report
 
     output detector_result_t report_sequencer_result_o,
     output logic             report_sequencer_valid_o,
-    input  logic             sequencer_report_ready_i
+    input  logic             sequencer_report_ready_i,
+
+    input job_flush_t sequencer_report_flush_i
 );
 
   detector_result_t result;
   detector_result_t result_q;
   logic             result_valid_q;
   logic             load;
+  logic             flush;
 
   assign load = sweep_report_valid_i && (!result_valid_q || sequencer_report_ready_i);
+
+  // A flush never names a job with a result. If one did, the result is
+  // dropped, because the sequencer would never take it and every later sweep
+  // would wait for the register.
+  assign flush = result_valid_q && sequencer_report_flush_i.valid
+              && (sequencer_report_flush_i.record == result_q.record);
 
   // ===========================================================================
   // Result fields
@@ -54,7 +63,7 @@ module bba_detector_report
       result_valid_q <= 1'b0;
     end else if (load) begin
       result_valid_q <= 1'b1;
-    end else if (sequencer_report_ready_i) begin
+    end else if (sequencer_report_ready_i || flush) begin
       result_valid_q <= 1'b0;
     end
   end

@@ -21,7 +21,9 @@ module bba_nc_accum
     input  logic [HypWidth-1:0] sweep_accum_row_i,
     output logic [ExpWidth-1:0] accum_sweep_exponent_o,
 
-    output final_point_t accum_scan_final_o
+    output final_point_t accum_scan_final_o,
+
+    output logic [RecordCount-1:0] accum_token_records_o
 );
 
   localparam logic [HypWidth-1:0] LastHyp = HypWidth'(HypCount - 1);
@@ -289,6 +291,15 @@ module bba_nc_accum
     accum_scan_final_o.hyp         = final_hyp_q6;
     accum_scan_final_o.position    = final_position_q6;
     accum_scan_final_o.value       = final_value_q6;
+  end
+
+  // ===========================================================================
+  // Records with a map write to come
+  // ===========================================================================
+  for (genvar record = 0; record < RecordCount; record++) begin : g_record
+    assign accum_token_records_o[record] =
+        (align_valid_q4 && (align_tag_q4.record == RecordWidth'(record)))
+        || (update_valid_q5 && (update_tag_q5.record == RecordWidth'(record)));
   end
 
   logic unused_tag;

@@ -12,7 +12,9 @@ module bba_power
 
     output logic        power_accum_lookahead_valid_o,
     output frame_tag_t  power_accum_lookahead_tag_o,
-    output power_cell_t power_accum_cell_o
+    output power_cell_t power_accum_cell_o,
+
+    output logic [RecordCount-1:0] power_token_records_o
 );
 
   localparam int unsigned HalfWidth = PowerInWidth / 2;
@@ -144,6 +146,16 @@ module bba_power
     power_accum_cell_o.valid   = cell_valid_q3;
     power_accum_cell_o.contrib = cell_contrib_q3;
     power_accum_cell_o.tag     = cell_tag_q3;
+  end
+
+  // ===========================================================================
+  // Records in flight
+  // ===========================================================================
+  for (genvar record = 0; record < RecordCount; record++) begin : g_record
+    assign power_token_records_o[record] =
+        (round_valid_q1 && (round_tag_q1.record == RecordWidth'(record)))
+        || (product_valid_q2 && (product_tag_q2.record == RecordWidth'(record)))
+        || (cell_valid_q3 && (cell_tag_q3.record == RecordWidth'(record)));
   end
 
   logic unused_power_sum;

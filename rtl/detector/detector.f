@@ -1,4 +1,5 @@
 rtl/detector/bba_detector_pkg.sv
+rtl/detector/bba_detector_drop.sv
 rtl/detector/bba_power.sv
 rtl/detector/bba_nc_accum.sv
 rtl/detector/bba_nc_map.sv

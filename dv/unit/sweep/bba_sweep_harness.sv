@@ -144,7 +144,8 @@ module bba_sweep_harness
       .report_sweep_take_o      (report_take),
       .report_sequencer_result_o(result),
       .report_sequencer_valid_o (result_valid_o),
-      .sequencer_report_ready_i (result_ready_i)
+      .sequencer_report_ready_i (result_ready_i),
+      .sequencer_report_flush_i ('0)
   );
 
   // ===========================================================================
