@@ -86,10 +86,11 @@ applies the start rule of the interface specification to the head job, using
 decision on ``ingress_job_event`` (``job_event_t``) as a one-cycle pulse:
 ``start`` on the first sample of a job, ``late`` for a LATE decision, and
 ``last`` when the last sample of a job leaves the FIFO. ``sample_index`` is
-the index of the sample that caused the event. With the pop in cycle P,
-``start`` or ``late`` comes in cycle P + 2, ``last`` in cycle P + 3 and sweep
-slot 0 in cycle P + 6, so one sample can give a ``late`` pulse for the head
-job and then a ``last`` pulse for the running job.
+the index of the sample that caused the event. With the pop in cycle P, a
+``last`` with ``stopped`` set comes in cycle P + 1, ``start`` or ``late`` in
+cycle P + 2, any other ``last`` in cycle P + 3 and sweep slot 0 in cycle P + 6,
+so one sample can give a stopped ``last`` and then a ``start`` or ``late``, or a
+``late`` pulse for the head job and then a ``last`` pulse for the running job.
 
 The mixed sample is then held on ``ingress_sweep`` (``sweep_t``) for 24
 consecutive cycles with ``slot`` counting 0 to 23. Samples outside a job
@@ -198,23 +199,31 @@ the record:
 - the writer returns a buffer it holds for the record to FREE and ignores the
   record's later dumps, which can still come from the sweep in progress;
 - the reader frees the record's full buffers, and a buffer it is reading is
-  finished at the end of the current frame and freed;
-- the detector drops the record's frames, which can still come out of the FFT,
-  clears its accumulation state and releases the map token if the record
-  holds it.
+  finished at the end of the current frame (the one whose first point was
+  read by the flush cycle) and freed, without a map take unless the take
+  leaves in the flush cycle itself;
+- the detector drops the record's frames that start after the flush, which
+  can still come out of the FFT, and finishes the frame under way, so
+  ``power_check`` can show up to L - 1 more points of the record. If the
+  record holds the map token, the token is released once the record's map
+  writes are done, within L + 5 cycles.
 
 A unit stops dropping a record when the ingress reports a new ``start`` for
-it, which can only happen after the record's report has left. A job whose
+it. That can only happen after the record's report has left and a new job
+has been preloaded for it, at least 195 cycles after the flush, while the
+record's last frames leave the FFT within about 112 cycles. A job whose
 last sample has been taken is never stopped, so the detector never sees a
 flush for a job in its final pass or sweep.
 
 Start bound
 -----------
 
-While samples arrive at the nominal rate, an immediate job that reaches the
-head of the queue while no job is taking samples starts within 400 cycles:
-at most 256 cycles of preload, four samples in the input FIFO and one sample
-period.
+While samples arrive no more than one sample period apart, an immediate job
+starts within 256 cycles of the first cycle in which it is at the head of the
+queue and no job is taking samples. The bound covers about 195 cycles of
+preload, one sample period to the next pop and two cycles to the decision.
+The count restarts when the head changes, a job starts taking samples or a
+sample period passes without a sample.
 
 Pipeline and budget
 ===================
