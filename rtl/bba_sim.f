@@ -7,3 +7,5 @@
 -f rtl/fft/fft_sim.f
 -f rtl/detector/detector_sim.f
 -f rtl/sequencer/sequencer_sim.f
+rtl/bba_top_checker.sv
+rtl/bba_top_bind.sv

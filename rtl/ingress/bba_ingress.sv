@@ -13,6 +13,7 @@ module bba_ingress
     input  logic        [     SampleWidth-1:0] sample_i_i,
     input  logic        [     SampleWidth-1:0] sample_q_i,
     input  queue_head_t                        sequencer_ingress_head_i,
+    input  job_stop_t                          sequencer_ingress_stop_i,
     input  logic                               window_ingress_preload_done_i,
     input  logic        [     RecordWidth-1:0] window_ingress_preload_record_i,
     output job_event_t                         ingress_job_event_o,
@@ -155,6 +156,32 @@ module bba_ingress
   end
 
   // ===========================================================================
+  // Stop request
+  // ===========================================================================
+  // A request waits for the next pop. It ends the running job before the
+  // popped sample unless that sample is the job's last, and is dropped at the
+  // pop either way.
+  logic                   stop_pending_q;
+  logic [RecordWidth-1:0] stop_record_q;
+  logic                   stop_s0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_pending_q <= 1'b0;
+    end else if (sequencer_ingress_stop_i.valid || fifo_pop_s0) begin
+      stop_pending_q <= sequencer_ingress_stop_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_record_q <= '0;
+    end else if (sequencer_ingress_stop_i.valid) begin
+      stop_record_q <= sequencer_ingress_stop_i.record;
+    end
+  end
+
+  // ===========================================================================
   // Stage 0: head view of the popped sample
   // ===========================================================================
   // The head is taken into a register with the sample, so the decision sees
@@ -280,12 +307,21 @@ module bba_ingress
     end
   end
 
+  // Stop at the pop, from the position of the popped sample
+  logic next_last_s0;
+
+  assign next_last_s0 = position_q.dump_sample == params_q.m_last
+                        && position_q.dump == (params_q.l32 ? DumpLast32 : DumpLast16)
+                        && position_q.segment == params_q.k_last;
+  assign stop_s0 = fifo_pop_s0 && stop_pending_q && running_q
+                   && params_q.record == stop_record_q && !next_last_s0;
+
   // Job state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
-    end else if (start_s1 || job_end_s1) begin
-      running_q <= !job_end_s1;
+    end else if (stop_s0 || start_s1 || job_end_s1) begin
+      running_q <= !(stop_s0 || job_end_s1);
     end
   end
 
@@ -414,7 +450,8 @@ module bba_ingress
   // ===========================================================================
   // A LATE decision for the head and the last sample of the running job can
   // fall on one sample, and the event carries one record, so the last pulse
-  // follows one cycle after the decision pulse of the same sample.
+  // follows one cycle after the decision pulse of the same sample. A stopped
+  // last is decided at the pop and goes out one cycle ahead of the decision.
   job_event_t                        event_q;
   logic                              last_pending_q;
   logic       [     RecordWidth-1:0] last_record_q;
@@ -442,11 +479,21 @@ module bba_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
+    end else if (stop_s0) begin
+      event_q <= '{
+          start: 1'b0,
+          late: 1'b0,
+          last: 1'b1,
+          stopped: 1'b1,
+          record: params_q.record,
+          sample_index: fifo_head_s0.index
+      };
     end else if (start_s1 || late_s1) begin
       event_q <= '{
           start: start_s1,
           late: late_s1,
           last: 1'b0,
+          stopped: 1'b0,
           record: head_s1.params.record,
           sample_index: sample_s1.index
       };
@@ -455,6 +502,7 @@ module bba_ingress
           start: 1'b0,
           late: 1'b0,
           last: 1'b1,
+          stopped: 1'b0,
           record: last_record_q,
           sample_index: last_index_q
       };
@@ -467,7 +515,7 @@ module bba_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_out_q <= 1'b0;
-    end else if (start_s1 || last_pending_q) begin
+    end else if (stop_s0 || start_s1 || last_pending_q) begin
       running_out_q <= start_s1;
     end
   end

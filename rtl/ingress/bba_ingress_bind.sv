@@ -11,6 +11,7 @@ bind bba_ingress bba_ingress_checker u_ingress_checker (
     .fifo_pop_s0                 (fifo_pop_s0),
     .fifo_empty                  (fifo_empty),
     .fifo_pop_index              (fifo_head_s0.index),
+    .sequencer_ingress_stop_i    (sequencer_ingress_stop_i),
     .mixer_valid_s5              (mixer_valid_s5),
     .ingress_job_event_o         (ingress_job_event_o),
     .ingress_sweep_o             (ingress_sweep_o),

@@ -13,6 +13,7 @@ module bba_ingress_checker
     input logic                              fifo_pop_s0,
     input logic                              fifo_empty,
     input logic       [SampleCountWidth-1:0] fifo_pop_index,
+    input job_stop_t                         sequencer_ingress_stop_i,
     input logic                              mixer_valid_s5,
     input job_event_t                        ingress_job_event_o,
     input sweep_t                            ingress_sweep_o,
@@ -91,6 +92,9 @@ module bba_ingress_checker
   logic          [       PopToLast-1:0][SampleCountWidth-1:0] pop_index_history_q;
   logic                                                       job_open_q;
   logic          [     RecordWidth-1:0]                       job_record_q;
+  logic                                                       stop_waiting_q;
+  logic          [     RecordWidth-1:0]                       stop_record_q;
+  logic                                                       stop_at_pop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,6 +113,23 @@ module bba_ingress_checker
       sweep_fields_q      <= sweep_fields;
       pop_history_q       <= {pop_history_q[PopToLast-2:0], fifo_pop_s0};
       pop_index_history_q <= {pop_index_history_q[PopToLast-2:0], fifo_pop_index};
+    end
+  end
+
+  // Stop request as seen at each pop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_waiting_q <= 1'b0;
+      stop_record_q  <= '0;
+      stop_at_pop_q  <= 1'b0;
+    end else begin
+      if (sequencer_ingress_stop_i.valid) begin
+        stop_waiting_q <= 1'b1;
+        stop_record_q  <= sequencer_ingress_stop_i.record;
+      end else if (fifo_pop_s0) begin
+        stop_waiting_q <= 1'b0;
+      end
+      stop_at_pop_q <= fifo_pop_s0 && stop_waiting_q && job_open_q && stop_record_q == job_record_q;
     end
   end
 
@@ -191,6 +212,9 @@ module bba_ingress_checker
       {job_event.start, job_event.late, job_event.last}
   ));
 
+  stopped_only_on_last :
+  assert property (@(posedge clk_i) disable iff (!checking_q) job_event.stopped |-> job_event.last);
+
   decision_of_popped_sample :
   assert property (@(posedge clk_i) disable iff (!checking_q)
       job_event.start || job_event.late |-> pop_history_q[PopToDecision-1] &&
@@ -198,8 +222,21 @@ module bba_ingress_checker
 
   last_of_popped_sample :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      job_event.last |-> pop_history_q[PopToLast-1] &&
+      job_event.last && !job_event.stopped |-> pop_history_q[PopToLast-1] &&
       job_event.sample_index == pop_index_history_q[PopToLast-1]);
+
+  stopped_at_pop :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      job_event.stopped |-> pop_history_q[0] && job_event.sample_index == pop_index_history_q[0]);
+
+  stopped_on_request :
+  assert property (@(posedge clk_i) disable iff (!checking_q) job_event.stopped |-> stop_at_pop_q);
+
+  // A matching request at a pop either stops the job there or meets its last
+  // sample, whose last pulse follows two cycles later
+  request_taken :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      stop_at_pop_q && !job_event.stopped |-> ##2 (job_event.last && !job_event.stopped));
 
   no_start_while_running :
   assert property (@(posedge clk_i) disable iff (!checking_q) job_event.start |-> !job_open_q);
@@ -212,8 +249,10 @@ module bba_ingress_checker
   assert property (@(posedge clk_i) disable iff (!checking_q)
       ingress_sequencer_running_o == ((job_open_q || job_event.start) && !job_event.last));
 
+  // A job stopped on its second sample closes while its first sweep runs
   sweep_of_started_job :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      sweep.valid && sweep.job_first |-> job_open_q && sweep.record == job_record_q);
+      sweep.valid && sweep.job_first && sweep.slot == '0 |->
+      job_open_q && sweep.record == job_record_q);
 
 endmodule

@@ -18,10 +18,14 @@ module bba_job_records
     output logic      [CodeSlotCount-1:0] records_regs_slot_busy_o,
     output logic                          records_regs_abort_missed_o,
 
-    output queue_head_t                   records_head_o,
-    input  job_event_t                    ingress_records_event_i,
-    input  logic                          corner_records_overrun_i,
-    input  logic        [RecordWidth-1:0] corner_records_overrun_record_i,
+    output queue_head_t                        records_head_o,
+    input  job_event_t                         ingress_records_event_i,
+    input  logic                               ingress_records_overflow_i,
+    input  logic        [SampleCountWidth-1:0] ingress_records_count_i,
+    output job_stop_t                          records_ingress_stop_o,
+    output job_flush_t                         records_flush_o,
+    input  logic                               corner_records_overrun_i,
+    input  logic        [     RecordWidth-1:0] corner_records_overrun_record_i,
 
     input  logic [   RecordWidth-1:0] detector_records_record_i,
     output logic [ThresholdWidth-1:0] records_detector_threshold_o,
@@ -30,7 +34,6 @@ module bba_job_records
     output logic           [     RecordWidth-1:0] records_report_record_o,
     output record_state_e                         records_report_state_o,
     output report_status_e                        records_report_status_o,
-    output logic                                  records_report_overrun_o,
     output logic           [     JobTagWidth-1:0] records_report_tag_o,
     output logic           [SampleCountWidth-1:0] records_report_start_o,
     input  logic                                  report_records_free_i
@@ -40,6 +43,16 @@ module bba_job_records
   // that a start the ingress decided from the old head still wins the race.
   localparam int unsigned AbortGuardCycles = 8;
   localparam int unsigned GuardWidth = $clog2(AbortGuardCycles);
+
+  // An input overflow is matched against the records this many cycles late,
+  // so that a job whose first sample left the FIFO before the lost sample
+  // arrived is already marked as taking samples.
+  localparam int unsigned OverflowDelay = 2;
+
+  // Samples older than a lost one leave the FIFO within this many cycles, and
+  // a job that starts on one of them spans the gap.
+  localparam int unsigned LossWindowCycles = 128;
+  localparam int unsigned LossWindowWidth = $clog2(LossWindowCycles);
 
   typedef logic [RecordCount-1:0] record_mask_t;
 
@@ -52,8 +65,10 @@ module bba_job_records
   logic           [RecordCount-1:0][SampleCountWidth-1:0] start_index_q;
   record_mask_t                                           started_q;
   record_mask_t                                           taking_q;
-  record_mask_t                                           overrun_q;
+  record_mask_t                                           stopping_q;
+  record_mask_t                                           miss_q;
   record_mask_t                                           pending_q;
+  record_mask_t                                           pending_miss_q;
   logic           [RecordCount-1:0][      GuardWidth-1:0] guard_q;
 
   logic           [  RecordWidth:0]                       oldest_ptr_q;
@@ -93,7 +108,9 @@ module bba_job_records
   record_mask_t                   start_hit;
   record_mask_t                   late_hit;
   record_mask_t                   last_hit;
+  record_mask_t                   stopped_hit;
   record_mask_t                   event_taken;
+  record_mask_t                   running_mask;
   logic                           first_valid;
   logic         [RecordWidth-1:0] first_record;
   record_mask_t                   first_onehot;
@@ -109,11 +126,13 @@ module bba_job_records
                             && state_q[record] == RecordQueued;
       last_hit[record]    = ingress_records_event_i.last
                             && ingress_records_event_i.record == RecordWidth'(record);
+      stopped_hit[record] = last_hit[record] && ingress_records_event_i.stopped;
     end
   end
 
   assign eligible_mask = queued_mask & ~pending_q;
   assign event_taken   = start_hit | late_hit;
+  assign running_mask  = taking_q & ~last_hit;
   assign first_valid   = eligible_mask != '0;
   assign first_record  = first_in_order(eligible_mask, oldest_record);
   assign first_onehot  = first_valid ? record_mask_t'(1) << first_record : '0;
@@ -122,18 +141,23 @@ module bba_job_records
   // Abort targets
   // ===========================================================================
   // The oldest eligible job may already be seen by the ingress as the head, so
-  // it is guarded. Any other target is ended at once.
+  // it is guarded. A job taking samples, or starting in this cycle, is
+  // stopped. Any other target is ended at once.
   record_mask_t abort_candidates;
   record_mask_t abort_target;
   record_mask_t abort_now;
   record_mask_t abort_guarded;
+  record_mask_t abort_stop;
   record_mask_t guard_expired;
+  record_mask_t guard_start;
+  logic         abort_alone;
   logic         abort_missed_now;
   logic         abort_missed_later;
+  logic         stop_missed;
 
   always_comb begin
     for (int unsigned record = 0; record < RecordCount; record++) begin
-      abort_candidates[record] = eligible_mask[record]
+      abort_candidates[record] = (eligible_mask[record] || running_mask[record])
                                  && (regs_records_abort_all_i
                                      || desc_q[record].tag == regs_records_abort_tag_i);
     end
@@ -150,17 +174,18 @@ module bba_job_records
     end
   end
 
-  // A start or LATE decision that meets the abort wins
-  assign abort_guarded = abort_target & ~event_taken & first_onehot;
-  assign abort_now = abort_target & ~event_taken & ~first_onehot;
+  // A LATE decision that meets the abort wins, and a start turns it into a stop
+  assign abort_stop         = abort_target & (running_mask | start_hit);
+  assign abort_guarded      = abort_target & eligible_mask & ~event_taken & first_onehot;
+  assign abort_now          = abort_target & eligible_mask & ~event_taken & ~first_onehot;
+  assign guard_start        = pending_q & start_hit;
 
-  // This version cannot end a job that is taking samples, so an abort of all
-  // jobs that meets one is reported as missed
-  assign abort_missed_now = regs_records_abort_i
-                            && ((abort_target & ~event_taken) == '0
-                                || (regs_records_abort_all_i
-                                    && (taking_q != '0 || (abort_target & start_hit) != '0)));
-  assign abort_missed_later = (pending_q & event_taken) != '0;
+  // A stop or guard that fails later counts as missed only when the abort
+  // ended nothing else, which matters for an abort of all jobs
+  assign abort_alone        = !regs_records_abort_all_i || abort_now == '0;
+  assign abort_missed_now   = regs_records_abort_i && (abort_target & ~late_hit) == '0;
+  assign abort_missed_later = (pending_q & pending_miss_q & late_hit) != '0;
+  assign stop_missed        = (miss_q & last_hit & ~stopped_hit) != '0;
 
   always_comb begin
     for (int unsigned record = 0; record < RecordCount; record++) begin
@@ -172,9 +197,104 @@ module bba_job_records
     if (!rst_ni) begin
       records_regs_abort_missed_o <= 1'b0;
     end else begin
-      records_regs_abort_missed_o <= abort_missed_now || abort_missed_later;
+      records_regs_abort_missed_o <= abort_missed_now || abort_missed_later || stop_missed;
     end
   end
+
+  // ===========================================================================
+  // Stop of the job taking samples
+  // ===========================================================================
+  logic         [OverflowDelay-1:0] overflow_delay_q;
+  logic                             overflow_seen;
+  record_mask_t                     overrun_stop;
+  record_mask_t                     aborted_stop;
+  record_mask_t                     stop_request;
+  record_mask_t                     miss_set;
+  job_stop_t                        stop_q;
+  job_flush_t                       flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_delay_q <= '0;
+    end else begin
+      overflow_delay_q <= {overflow_delay_q[OverflowDelay-2:0], ingress_records_overflow_i};
+    end
+  end
+
+  assign overflow_seen = overflow_delay_q[OverflowDelay-1];
+
+  // Jobs started on a sample older than the lost one
+  logic                        loss_window_q;
+  logic [ LossWindowWidth-1:0] loss_timer_q;
+  logic [SampleCountWidth-1:0] loss_bound_q;
+  logic [SampleCountWidth-1:0] loss_distance;
+  logic                        early_start_q;
+  logic [     RecordWidth-1:0] early_record_q;
+
+  // The count already includes the lost sample when the overflow pulse comes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_window_q <= 1'b0;
+      loss_timer_q  <= '0;
+      loss_bound_q  <= '0;
+    end else if (ingress_records_overflow_i) begin
+      loss_window_q <= 1'b1;
+      loss_timer_q  <= LossWindowWidth'(LossWindowCycles - 1);
+      loss_bound_q  <= ingress_records_count_i;
+    end else if (loss_window_q) begin
+      loss_window_q <= loss_timer_q != '0;
+      loss_timer_q  <= loss_timer_q - 1'b1;
+    end
+  end
+
+  assign loss_distance = ingress_records_event_i.sample_index - loss_bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_start_q  <= 1'b0;
+      early_record_q <= '0;
+    end else begin
+      early_start_q  <= loss_window_q && ingress_records_event_i.start
+                        && loss_distance[SampleCountWidth-1];
+      early_record_q <= ingress_records_event_i.record;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned record = 0; record < RecordCount; record++) begin
+      overrun_stop[record] = running_mask[record]
+                             && (overflow_seen
+                                 || (early_start_q && early_record_q == RecordWidth'(record))
+                                 || (corner_records_overrun_i
+                                     && corner_records_overrun_record_i == RecordWidth'(record)));
+    end
+  end
+
+  // The first reason holds, and an overrun wins over an abort in one cycle
+  assign aborted_stop = abort_stop | guard_start;
+  assign stop_request = (overrun_stop | aborted_stop) & ~stopping_q;
+  assign miss_set     = (abort_stop & {RecordCount{abort_alone}}) | (guard_start & pending_miss_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= '0;
+    end else begin
+      stop_q.valid  <= stop_request != '0;
+      stop_q.record <= lowest_set(stop_request);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+    end else begin
+      flush_q.valid  <= stopped_hit != '0;
+      flush_q.record <= ingress_records_event_i.record;
+    end
+  end
+
+  assign records_ingress_stop_o = stop_q;
+  assign records_flush_o        = flush_q;
 
   // ===========================================================================
   // Record updates
@@ -188,15 +308,13 @@ module bba_job_records
   for (genvar record = 0; record < RecordCount; record++) begin : g_record
     logic take;
     logic release_record;
-    logic overrun_hit;
     logic abort_end;
+    logic normal_last;
 
     assign take = submit_write && submit_record == RecordWidth'(record);
     assign release_record = free_write && oldest_record == RecordWidth'(record);
-    assign overrun_hit    = corner_records_overrun_i
-                            && corner_records_overrun_record_i == RecordWidth'(record)
-                            && state_q[record] == RecordRunning;
     assign abort_end = abort_now[record] || (guard_expired[record] && !event_taken[record]);
+    assign normal_last = last_hit[record] && !stopped_hit[record];
 
     // State and status
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,26 +328,35 @@ module bba_job_records
         state_q[record]  <= RecordFree;
         status_q[record] <= StatusDone;
       end else if (start_hit[record]) begin
-        state_q[record] <= RecordRunning;
+        state_q[record]  <= RecordRunning;
+        status_q[record] <= stop_request[record] ? StatusAborted : StatusDone;
       end else if (late_hit[record]) begin
         state_q[record]  <= RecordFinished;
         status_q[record] <= StatusLate;
       end else if (abort_end) begin
         state_q[record]  <= RecordFinished;
         status_q[record] <= StatusAborted;
+      end else if (stopped_hit[record]) begin
+        state_q[record] <= RecordFinished;
+      end else if (stop_request[record]) begin
+        status_q[record] <= overrun_stop[record] ? StatusOverrun : StatusAborted;
+      end else if (normal_last) begin
+        status_q[record] <= StatusDone;
       end
     end
 
     // Flags
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        started_q[record] <= 1'b0;
-        taking_q[record]  <= 1'b0;
-        overrun_q[record] <= 1'b0;
+        started_q[record]  <= 1'b0;
+        taking_q[record]   <= 1'b0;
+        stopping_q[record] <= 1'b0;
+        miss_q[record]     <= 1'b0;
       end else if (take || release_record) begin
-        started_q[record] <= 1'b0;
-        taking_q[record]  <= 1'b0;
-        overrun_q[record] <= 1'b0;
+        started_q[record]  <= 1'b0;
+        taking_q[record]   <= 1'b0;
+        stopping_q[record] <= 1'b0;
+        miss_q[record]     <= 1'b0;
       end else begin
         if (start_hit[record]) begin
           started_q[record] <= 1'b1;
@@ -237,8 +364,11 @@ module bba_job_records
         if (start_hit[record] || last_hit[record]) begin
           taking_q[record] <= start_hit[record];
         end
-        if (overrun_hit) begin
-          overrun_q[record] <= 1'b1;
+        if (stop_request[record] || last_hit[record]) begin
+          stopping_q[record] <= !last_hit[record];
+        end
+        if (miss_set[record] || last_hit[record]) begin
+          miss_q[record] <= !last_hit[record];
         end
       end
     end
@@ -246,11 +376,13 @@ module bba_job_records
     // Abort guard
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pending_q[record] <= 1'b0;
-        guard_q[record]   <= '0;
+        pending_q[record]      <= 1'b0;
+        pending_miss_q[record] <= 1'b0;
+        guard_q[record]        <= '0;
       end else if (abort_guarded[record]) begin
-        pending_q[record] <= 1'b1;
-        guard_q[record]   <= GuardWidth'(AbortGuardCycles - 1);
+        pending_q[record]      <= 1'b1;
+        pending_miss_q[record] <= abort_alone;
+        guard_q[record]        <= GuardWidth'(AbortGuardCycles - 1);
       end else if (pending_q[record]) begin
         pending_q[record] <= !guard_expired[record] && !event_taken[record];
         guard_q[record]   <= guard_q[record] - GuardWidth'(!guard_expired[record]);
@@ -377,7 +509,6 @@ module bba_job_records
   assign records_report_record_o = oldest_record;
   assign records_report_state_o = state_q[oldest_record];
   assign records_report_status_o = status_q[oldest_record];
-  assign records_report_overrun_o = overrun_q[oldest_record];
   assign records_report_tag_o = desc_q[oldest_record].tag;
   assign records_report_start_o   = started_q[oldest_record] ? start_index_q[oldest_record]
                                   : oldest_immediate ? '0 : oldest_time;

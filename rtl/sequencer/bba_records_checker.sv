@@ -5,20 +5,25 @@
 module bba_records_checker
   import bba_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input record_state_e [RecordCount-1:0] state_q,
-    input job_desc_t     [RecordCount-1:0] desc_q,
-    input logic          [RecordCount-1:0] eligible_mask,
-    input logic          [RecordCount-1:0] taking_q,
-    input logic          [  RecordWidth:0] oldest_ptr_q,
-    input logic          [  RecordWidth:0] newest_ptr_q,
-    input logic                            first_valid,
-    input logic          [RecordWidth-1:0] first_record,
-    input queue_head_t                     head_q,
-    input job_event_t                      event_i,
-    input logic                            submit_i,
-    input logic                            free_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input record_state_e  [RecordCount-1:0] state_q,
+    input report_status_e [RecordCount-1:0] status_q,
+    input job_desc_t      [RecordCount-1:0] desc_q,
+    input logic           [RecordCount-1:0] eligible_mask,
+    input logic           [RecordCount-1:0] taking_q,
+    input logic           [RecordCount-1:0] stopping_q,
+    input logic           [RecordCount-1:0] stop_request,
+    input job_stop_t                        stop_o,
+    input job_flush_t                       flush_o,
+    input logic           [  RecordWidth:0] oldest_ptr_q,
+    input logic           [  RecordWidth:0] newest_ptr_q,
+    input logic                             first_valid,
+    input logic           [RecordWidth-1:0] first_record,
+    input queue_head_t                      head_q,
+    input job_event_t                       event_i,
+    input logic                             submit_i,
+    input logic                             free_i
 );
 
   logic unused_sample_index;
@@ -141,5 +146,59 @@ module bba_records_checker
   endproperty
   assert property (one_event_p)
   else $error("records: more than one job event in a cycle");
+
+  // ===========================================================================
+  // Stop and flush
+  // ===========================================================================
+  property one_stop_p;
+    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        stop_request
+    );
+  endproperty
+  assert property (one_stop_p)
+  else $error("records: stop requested for more than one record");
+
+  property stop_of_taking_p;
+    @(posedge clk_i) disable iff (!rst_ni)
+      stop_o.valid |-> taking_q[stop_o.record] && stopping_q[stop_o.record];
+  endproperty
+  assert property (stop_of_taking_p)
+  else $error("records: stop sent for record %0d, which takes no samples", stop_o.record);
+
+  property stopped_on_request_p;
+    @(posedge clk_i) disable iff (!rst_ni)
+      event_i.last && event_i.stopped |-> stopping_q[event_i.record];
+  endproperty
+  assert property (stopped_on_request_p)
+  else $error("records: record %0d stopped without a request", event_i.record);
+
+  // Stopped last of the previous cycle
+  logic                   stopped_q;
+  logic [RecordWidth-1:0] stopped_record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_q        <= 1'b0;
+      stopped_record_q <= '0;
+    end else begin
+      stopped_q        <= event_i.last && event_i.stopped;
+      stopped_record_q <= event_i.record;
+    end
+  end
+
+  property stopped_finishes_p;
+    @(posedge clk_i) disable iff (!rst_ni)
+      stopped_q |-> state_q[stopped_record_q] == RecordFinished
+                    && status_q[stopped_record_q] inside {StatusAborted, StatusOverrun};
+  endproperty
+  assert property (stopped_finishes_p)
+  else $error("records: stopped record %0d not finished ABORTED or OVERRUN", stopped_record_q);
+
+  property flush_follows_stop_p;
+    @(posedge clk_i) disable iff (!rst_ni)
+      flush_o.valid == stopped_q && (!stopped_q || flush_o.record == stopped_record_q);
+  endproperty
+  assert property (flush_follows_stop_p)
+  else $error("records: flush does not follow a stopped last");
 
 endmodule

@@ -14,7 +14,6 @@ module bba_report_out
     input  logic           [     RecordWidth-1:0] records_report_record_i,
     input  record_state_e                         records_report_state_i,
     input  report_status_e                        records_report_status_i,
-    input  logic                                  records_report_overrun_i,
     input  logic           [     JobTagWidth-1:0] records_report_tag_i,
     input  logic           [SampleCountWidth-1:0] records_report_start_i,
     output logic                                  report_records_free_o,
@@ -96,11 +95,7 @@ module bba_report_out
       from_result_q <= oldest_result;
       tag_q         <= records_report_tag_i;
       start_q       <= records_report_start_i;
-      if (oldest_finished) begin
-        status_q <= records_report_status_i;
-      end else begin
-        status_q <= records_report_overrun_i ? StatusOverrun : StatusDone;
-      end
+      status_q      <= oldest_finished ? records_report_status_i : StatusDone;
     end
   end
 

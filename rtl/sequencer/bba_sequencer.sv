@@ -25,6 +25,8 @@ module bba_sequencer
 
     output queue_head_t                        sequencer_head_o,
     input  job_event_t                         ingress_sequencer_event_i,
+    output job_stop_t                          sequencer_ingress_stop_o,
+    output job_flush_t                         sequencer_flush_o,
     input  logic        [SampleCountWidth-1:0] ingress_sequencer_count_i,
     input  logic                               ingress_sequencer_overflow_i,
     input  logic                               ingress_sequencer_running_i,
@@ -68,7 +70,6 @@ module bba_sequencer
   logic           [     RecordWidth-1:0] records_report_record;
   record_state_e                         records_report_state;
   report_status_e                        records_report_status;
-  logic                                  records_report_overrun;
   logic           [     JobTagWidth-1:0] records_report_tag;
   logic           [SampleCountWidth-1:0] records_report_start;
   logic                                  report_records_free;
@@ -136,6 +137,10 @@ module bba_sequencer
       .records_regs_abort_missed_o    (records_regs_abort_missed),
       .records_head_o                 (sequencer_head_o),
       .ingress_records_event_i        (ingress_sequencer_event_i),
+      .ingress_records_overflow_i     (ingress_sequencer_overflow_i),
+      .ingress_records_count_i        (ingress_sequencer_count_i),
+      .records_ingress_stop_o         (sequencer_ingress_stop_o),
+      .records_flush_o                (sequencer_flush_o),
       .corner_records_overrun_i       (corner_sequencer_overrun_i),
       .corner_records_overrun_record_i(corner_sequencer_overrun_record_i),
       .detector_records_record_i      (detector_sequencer_record_i),
@@ -144,7 +149,6 @@ module bba_sequencer
       .records_report_record_o        (records_report_record),
       .records_report_state_o         (records_report_state),
       .records_report_status_o        (records_report_status),
-      .records_report_overrun_o       (records_report_overrun),
       .records_report_tag_o           (records_report_tag),
       .records_report_start_o         (records_report_start),
       .report_records_free_i          (report_records_free)
@@ -162,7 +166,6 @@ module bba_sequencer
       .records_report_record_i       (records_report_record),
       .records_report_state_i        (records_report_state),
       .records_report_status_i       (records_report_status),
-      .records_report_overrun_i      (records_report_overrun),
       .records_report_tag_i          (records_report_tag),
       .records_report_start_i        (records_report_start),
       .report_records_free_o         (report_records_free),
