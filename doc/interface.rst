@@ -341,8 +341,9 @@ job gets an ABORTED report in its turn.
 
 An aborted job at the head of the queue leaves the head at once, but it is
 ended about 10 cycles later, so that a start decided on the old head in the
-meantime still wins. Its slot stays in use until then. If the start wins,
-``ABORT_MISSED`` is set.
+meantime still wins. Its slot stays in use until then. If the start wins, the
+job is stopped as a job taking samples. An abort-all sets ``ABORT_MISSED``
+only when it ends no job.
 
 An aborted job that was taking samples ends before the next sample that
 leaves the input FIFO, and that sample can start the next job. Its partial
@@ -353,7 +354,9 @@ Overrun
 
 A job that is taking samples ends with status OVERRUN when a sample is lost
 to a full input FIFO, or when one of its segments finds both corner-turn
-buffers taken. The second case arises when the result stream is held, so the
+buffers taken. A job that starts on a sample that was already in the input
+FIFO when a later sample was lost also ends OVERRUN, because its samples
+would span the gap. The second case arises when the result stream is held, so the
 detector's report register stays full and the map is not released. It is
 cleaned up as an abort, so the engine recovers as soon as the stream drains.
 

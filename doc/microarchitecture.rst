@@ -174,7 +174,8 @@ Sequencer
 
 The sequencer keeps 16 job records in submission order. A record is queued at
 submit, running from its ``start`` event, and finished when its report is known
-(LATE at once, DONE when the detector offers the result). The oldest record's
+(LATE at once, ABORTED or OVERRUN on a stopped ``last``, DONE when the
+detector offers the result). The oldest record's
 report is assembled into the result FIFO when it is finished and the FIFO has
 room for a whole report. The record is then freed.
 

@@ -73,7 +73,8 @@ module bba_window_preload
   assign late_hit = ingress_preload_event_i.late
                  && (ingress_preload_event_i.record == shadow_ctx_q.record);
 
-  assign unused_event = ingress_preload_event_i.last ^ (^ingress_preload_event_i.sample_index);
+  assign unused_event = ingress_preload_event_i.last ^ ingress_preload_event_i.stopped ^
+                        (^ingress_preload_event_i.sample_index);
 
   always_comb begin
     shadow_state_d = shadow_state_q;

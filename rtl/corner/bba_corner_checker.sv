@@ -102,7 +102,11 @@ module bba_corner_checker
   end
 
   a_ownership_exclusive :
-  assert property (@(posedge clk_i) !checker_rst_n || ownership_exclusive)
+  // An unknown reset before the first reset edge counts as reset, because the
+  // state is unknown there too.
+  assert property (@(posedge clk_i) $isunknown(
+      checker_rst_n
+  ) || !checker_rst_n || ownership_exclusive)
   else $error("buffer ownership not exclusive");
 
   a_take_free :
