@@ -444,8 +444,12 @@ q  sin          cos
 
 The input sample x = xi + j xq is mixed down with exp(-j theta):
 
-- yi = sat((xi cos + xq sin + 8) >> 4, -32, 31)
-- yq = sat((xq cos - xi sin + 8) >> 4, -32, 31)
+- yi = sat(rne((xi cos + xq sin) / 16), -32, 31)
+- yq = sat(rne((xq cos - xi sin) / 16), -32, 31)
+
+where rne rounds to the nearest integer and a tie to the even one. Rounding
+ties up would leave a steady quarter-LSB offset on a carrier word of zero,
+which costs up to 0.4 dB on a weak peak.
 
 Correlation and dump
 --------------------

@@ -413,6 +413,15 @@ def sine_cosine(theta):
     return sine, cosine
 
 
+def round_half_even(value, shift):
+    """value / 2^shift rounded to the nearest integer, ties to the even one."""
+    value = np.asarray(value, dtype=np.int64)
+    low = value >> shift
+    rest = value & ((1 << shift) - 1)
+    half = 1 << (shift - 1)
+    return low + ((rest > half) | ((rest == half) & ((low & 1) == 1)))
+
+
 def mix(samples_i, samples_q, theta):
     """6-bit baseband samples from 4-bit inputs and the NCO phase."""
     xi = np.asarray(samples_i, dtype=np.int64)
@@ -420,9 +429,8 @@ def mix(samples_i, samples_q, theta):
     if np.any(xi < -8) or np.any(xi > 7) or np.any(xq < -8) or np.any(xq > 7):
         raise ValueError("samples must be 4-bit two's-complement values -8 to 7")
     sine, cosine = sine_cosine(theta)
-    half = 1 << (MIX_SHIFT - 1)
-    yi = sat((xi * cosine + xq * sine + half) >> MIX_SHIFT, MIX_MIN, MIX_MAX)
-    yq = sat((xq * cosine - xi * sine + half) >> MIX_SHIFT, MIX_MIN, MIX_MAX)
+    yi = sat(round_half_even(xi * cosine + xq * sine, MIX_SHIFT), MIX_MIN, MIX_MAX)
+    yq = sat(round_half_even(xq * cosine - xi * sine, MIX_SHIFT), MIX_MIN, MIX_MAX)
     return yi, yq
 
 

@@ -20,7 +20,6 @@ module bba_mixer
   localparam int unsigned MixSumWidth = ProductWidth + 1;
   localparam int unsigned IndexMax = (1 << SineIndexWidth) - 1;
 
-  localparam logic signed [MixSumWidth-1:0] Rounding = MixSumWidth'(1 << (MixShift - 1));
   localparam logic signed [MixSumWidth-1:0] MixMax = MixSumWidth'((1 << (MixWidth - 1)) - 1);
   localparam logic signed [MixSumWidth-1:0] MixMin = -MixSumWidth'(1 << (MixWidth - 1));
 
@@ -131,10 +130,17 @@ module bba_mixer
   logic signed [   MixWidth-1:0] mixed_i_s3;
   logic signed [   MixWidth-1:0] mixed_q_s3;
 
-  assign sum_i     = MixSumWidth'(products_s2.i_cos) + MixSumWidth'(products_s2.q_sin) + Rounding;
-  assign sum_q     = MixSumWidth'(products_s2.q_cos) - MixSumWidth'(products_s2.i_sin) + Rounding;
-  assign shifted_i = sum_i >>> MixShift;
-  assign shifted_q = sum_q >>> MixShift;
+  // Ties round to even, because round-half-up leaves a steady offset of a
+  // quarter LSB on a carrier that does not rotate, which the correlation turns
+  // into a code-dependent error in every dump.
+  assign sum_i     = MixSumWidth'(products_s2.i_cos) + MixSumWidth'(products_s2.q_sin);
+  assign sum_q     = MixSumWidth'(products_s2.q_cos) - MixSumWidth'(products_s2.i_sin);
+  assign shifted_i = (sum_i >>> MixShift) + MixSumWidth'(round_up(sum_i));
+  assign shifted_q = (sum_q >>> MixShift) + MixSumWidth'(round_up(sum_q));
+
+  function automatic logic round_up(input logic signed [MixSumWidth-1:0] value);
+    return value[MixShift-1] && (value[MixShift-2:0] != '0 || value[MixShift]);
+  endfunction
 
   always_ff @(posedge clk_i) begin
     if (valid_s2) begin
