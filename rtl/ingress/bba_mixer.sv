@@ -135,8 +135,8 @@ module bba_mixer
   // into a code-dependent error in every dump.
   assign sum_i     = MixSumWidth'(products_s2.i_cos) + MixSumWidth'(products_s2.q_sin);
   assign sum_q     = MixSumWidth'(products_s2.q_cos) - MixSumWidth'(products_s2.i_sin);
-  assign shifted_i = (sum_i >>> MixShift) + MixSumWidth'(round_up(sum_i));
-  assign shifted_q = (sum_q >>> MixShift) + MixSumWidth'(round_up(sum_q));
+  assign shifted_i = (sum_i >>> MixShift) + $signed(MixSumWidth'(round_up(sum_i)));
+  assign shifted_q = (sum_q >>> MixShift) + $signed(MixSumWidth'(round_up(sum_q)));
 
   function automatic logic round_up(input logic signed [MixSumWidth-1:0] value);
     return value[MixShift-1] && (value[MixShift-2:0] != '0 || value[MixShift]);
