@@ -454,12 +454,13 @@ q  sin          cos
 
 The input sample x = xi + j xq is mixed down with exp(-j theta):
 
-- yi = sat(rne((xi cos + xq sin) / 16), -32, 31)
-- yq = sat(rne((xq cos - xi sin) / 16), -32, 31)
+- yi = sat(rnd_j((xi cos + xq sin) / 16), -32, 31)
+- yq = sat(rnd_j((xq cos - xi sin) / 16), -32, 31)
 
-where rne rounds to the nearest integer and a tie to the even one. Rounding
-ties up would leave a steady quarter-LSB offset on a carrier word of zero,
-which costs up to 0.4 dB on a weak peak.
+where rnd_j rounds to the nearest integer, and a tie up on even job samples j
+and down on odd ones. A carrier word of zero holds the phase where 40 x / 16
+ties for every odd x, and a fixed tie direction there would cost up to 0.4 dB
+on a weak peak.
 
 Correlation and dump
 --------------------

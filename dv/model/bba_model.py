@@ -413,24 +413,26 @@ def sine_cosine(theta):
     return sine, cosine
 
 
-def round_half_even(value, shift):
-    """value / 2^shift rounded to the nearest integer, ties to the even one."""
+def round_alternating(value, shift, odd):
+    """value / 2^shift rounded to the nearest integer, ties up where odd is 0
+    and down where odd is 1."""
     value = np.asarray(value, dtype=np.int64)
     low = value >> shift
     rest = value & ((1 << shift) - 1)
     half = 1 << (shift - 1)
-    return low + ((rest > half) | ((rest == half) & ((low & 1) == 1)))
+    return low + ((rest > half) | ((rest == half) & (np.asarray(odd) == 0)))
 
 
-def mix(samples_i, samples_q, theta):
+def mix(samples_i, samples_q, theta, first_sample=0):
     """6-bit baseband samples from 4-bit inputs and the NCO phase."""
     xi = np.asarray(samples_i, dtype=np.int64)
     xq = np.asarray(samples_q, dtype=np.int64)
     if np.any(xi < -8) or np.any(xi > 7) or np.any(xq < -8) or np.any(xq > 7):
         raise ValueError("samples must be 4-bit two's-complement values -8 to 7")
     sine, cosine = sine_cosine(theta)
-    yi = sat(round_half_even(xi * cosine + xq * sine, MIX_SHIFT), MIX_MIN, MIX_MAX)
-    yq = sat(round_half_even(xq * cosine - xi * sine, MIX_SHIFT), MIX_MIN, MIX_MAX)
+    odd = (first_sample + np.arange(xi.shape[-1])) & 1
+    yi = sat(round_alternating(xi * cosine + xq * sine, MIX_SHIFT, odd), MIX_MIN, MIX_MAX)
+    yq = sat(round_alternating(xq * cosine - xi * sine, MIX_SHIFT, odd), MIX_MIN, MIX_MAX)
     return yi, yq
 
 

@@ -344,21 +344,21 @@ def test_carrier_phase_matches_literal_nco(freq, rate):
     assert list(fx.carrier_phase(n, freq, rate, doppler_rate=False)) == literal_phases(n, freq, 0)
 
 
-def literal_round_even(value):
+def literal_round(value, sample):
     quotient, remainder = divmod(value, 16)
-    return quotient + (1 if remainder > 8 or (remainder == 8 and quotient % 2 == 1) else 0)
+    return quotient + (1 if remainder > 8 or (remainder == 8 and sample % 2 == 0) else 0)
 
 
 def test_mix_hand_worked():
     theta = np.zeros(4, dtype=np.int64)
     yi, yq = fx.mix(np.array([7, -8, 1, 0]), np.array([0, 3, -1, 0]), theta)
     # phase 0: cos 40, sin 0
-    # 17.5 and 2.5 are ties and go to the even neighbour
-    assert list(yi) == [18, -20, 2, 0]
-    assert list(yq) == [0, 8, -2, 0]
+    # ties go up on even job samples and down on odd ones: 17.5, 7.5, 2.5, -2.5
+    assert list(yi) == [18, -20, 3, 0]
+    assert list(yq) == [0, 7, -2, 0]
     # a quarter turn: cos -T[0] = 0, sin T[63] = 40, y = x times -j
     yi, yq = fx.mix(np.array([7]), np.array([-3]), np.array([1 << 30]))
-    assert (yi[0], yq[0]) == (-8, -18)
+    assert (yi[0], yq[0]) == (-7, -17)
     with pytest.raises(ValueError):
         fx.mix(np.array([8]), np.array([0]), np.array([0]))
 
@@ -401,8 +401,8 @@ def literal_job(samples_i, samples_q, slot, job, options):
         direct, mirror = int(fx.SINE_TABLE[index]), int(fx.SINE_TABLE[63 - index])
         sine, cosine = [(direct, mirror), (mirror, -direct), (-direct, -mirror), (-mirror, direct)][quadrant]
         xi, xq = int(samples_i[j]), int(samples_q[j])
-        yi = min(max(literal_round_even(xi * cosine + xq * sine), -32), 31)
-        yq = min(max(literal_round_even(xq * cosine - xi * sine), -32), 31)
+        yi = min(max(literal_round(xi * cosine + xq * sine, j), -32), 31)
+        yq = min(max(literal_round(xq * cosine - xi * sine, j), -32), 31)
         for hyp in range(384):
             sign = -1 if slot.code[window[hyp][0]] else 1
             sums[hyp][0] += sign * yi

@@ -70,6 +70,7 @@ module bba_ingress
     logic [MWidth-1:0]       dump_sample;
     logic [PointWidth-1:0]   dump;
     logic [SegmentWidth-1:0] segment;
+    logic                    odd;
   } job_position_t;
 
   // Sweep fields other than valid, slot and the mixed sample
@@ -293,7 +294,8 @@ module bba_ingress
   assign job_end_s1      = in_job_s1 && job_last_s1;
 
   always_comb begin
-    position_next_s1 = position_s1;
+    position_next_s1     = position_s1;
+    position_next_s1.odd = !position_s1.odd;
     if (!dump_last_s1) begin
       position_next_s1.dump_sample = position_s1.dump_sample + 1'b1;
     end else begin
@@ -348,6 +350,7 @@ module bba_ingress
   logic                          mix_valid_s2;
   logic signed [SampleWidth-1:0] mix_i_s2;
   logic signed [SampleWidth-1:0] mix_q_s2;
+  logic                          mix_odd_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,9 +362,10 @@ module bba_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tags_s2  <= '0;
+      tags_s2 <= '0;
       mix_i_s2 <= '0;
       mix_q_s2 <= '0;
+      mix_odd_s2 <= 1'b0;
     end else if (in_job_s1) begin
       tags_s2.record       <= params_s1.record;
       tags_s2.job_first    <= start_s1;
@@ -376,6 +380,7 @@ module bba_ingress
       tags_s2.sec_wipe     <= params_s1.sec_wipe;
       mix_i_s2             <= sample_s1.i;
       mix_q_s2             <= sample_s1.q;
+      mix_odd_s2           <= position_s1.odd;
     end
   end
 
@@ -406,6 +411,7 @@ module bba_ingress
       .nco_mixer_phase_i    (nco_mixer_phase_s2),
       .ingress_mixer_i_i    (mix_i_s2),
       .ingress_mixer_q_i    (mix_q_s2),
+      .ingress_mixer_odd_i  (mix_odd_s2),
       .mixer_ingress_valid_o(mixer_valid_s5),
       .mixer_ingress_i_o    (mixer_i_s5),
       .mixer_ingress_q_o    (mixer_q_s5)

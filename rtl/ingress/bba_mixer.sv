@@ -11,6 +11,7 @@ module bba_mixer
     input  logic        [SineIndexWidth+1:0] nco_mixer_phase_i,
     input  logic signed [   SampleWidth-1:0] ingress_mixer_i_i,
     input  logic signed [   SampleWidth-1:0] ingress_mixer_q_i,
+    input  logic                             ingress_mixer_odd_i,
     output logic                             mixer_ingress_valid_o,
     output logic signed [      MixWidth-1:0] mixer_ingress_i_o,
     output logic signed [      MixWidth-1:0] mixer_ingress_q_o
@@ -69,6 +70,8 @@ module bba_mixer
   logic signed [     SineWidth-1:0] sin_s1;
   logic signed [     SineWidth-1:0] cos_s1;
   sample_t                          sample_s1;
+  logic                             odd_s1;
+  logic                             odd_s2;
 
   assign quadrant     = nco_mixer_phase_i[SineIndexWidth+:2];
   assign index        = nco_mixer_phase_i[SineIndexWidth-1:0];
@@ -96,6 +99,7 @@ module bba_mixer
       sin_s1    <= signed_value(sin_magnitude, sin_negative);
       cos_s1    <= signed_value(cos_magnitude, cos_negative);
       sample_s1 <= '{i: ingress_mixer_i_i, q: ingress_mixer_q_i};
+      odd_s1    <= ingress_mixer_odd_i;
     end
   end
 
@@ -117,6 +121,7 @@ module bba_mixer
       products_s2.q_sin <= ProductWidth'(sample_s1.q) * ProductWidth'(sin_s1);
       products_s2.q_cos <= ProductWidth'(sample_s1.q) * ProductWidth'(cos_s1);
       products_s2.i_sin <= ProductWidth'(sample_s1.i) * ProductWidth'(sin_s1);
+      odd_s2            <= odd_s1;
     end
   end
 
@@ -130,16 +135,17 @@ module bba_mixer
   logic signed [   MixWidth-1:0] mixed_i_s3;
   logic signed [   MixWidth-1:0] mixed_q_s3;
 
-  // Ties round to even, because round-half-up leaves a steady offset of a
-  // quarter LSB on a carrier that does not rotate, which the correlation turns
-  // into a code-dependent error in every dump.
+  // Ties round up on even job samples and down on odd ones. A carrier word of
+  // zero holds the phase where 40 x / 16 ties for every odd x, and a fixed tie
+  // direction there leaves either a steady offset or a gain error of up to 0.4
+  // dB on a weak peak.
   assign sum_i     = MixSumWidth'(products_s2.i_cos) + MixSumWidth'(products_s2.q_sin);
   assign sum_q     = MixSumWidth'(products_s2.q_cos) - MixSumWidth'(products_s2.i_sin);
-  assign shifted_i = (sum_i >>> MixShift) + $signed(MixSumWidth'(round_up(sum_i)));
-  assign shifted_q = (sum_q >>> MixShift) + $signed(MixSumWidth'(round_up(sum_q)));
+  assign shifted_i = (sum_i >>> MixShift) + $signed(MixSumWidth'(round_up(sum_i, odd_s2)));
+  assign shifted_q = (sum_q >>> MixShift) + $signed(MixSumWidth'(round_up(sum_q, odd_s2)));
 
-  function automatic logic round_up(input logic signed [MixSumWidth-1:0] value);
-    return value[MixShift-1] && (value[MixShift-2:0] != '0 || value[MixShift]);
+  function automatic logic round_up(input logic signed [MixSumWidth-1:0] value, input logic odd);
+    return value[MixShift-1] && (value[MixShift-2:0] != '0 || !odd);
   endfunction
 
   always_ff @(posedge clk_i) begin
