@@ -11,7 +11,12 @@ RTL_F       := rtl/bba_rtl.f
 SIM_F       := rtl/bba_sim.f
 STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 
-.PHONY: all ci lint lint-default lint-stripped elab test model-test synth clean
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+include tools/sim.mk
+
+.PHONY: all ci lint lint-default lint-stripped elab test model-test clean
 
 all: ci
 
@@ -31,13 +36,51 @@ lint-stripped:
 	slang --quiet --top bba_top -f $(SIM_F) -Wextra $(STRIPPED)
 
 # -----------------------------------------------------------------------------
-# Model self-checks
+# Tests
 # -----------------------------------------------------------------------------
+TB_LIST       := $(BUILD)/sim/bba_tb.f
+TOP_TESTS     := regs jobs corners stream control abort false_alarm random
+SIM_BUILD_DIR := $(abspath $(BUILD))/sim
+
+.PHONY: test-unit test-top test-stripped test-heavy
+
+test: model-test test-unit test-top test-stripped
+
 model-test:
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+$(TB_LIST): $(SIM_F) dv/tb/tb.f
+	@mkdir -p $(@D) && printf -- '-f $(SIM_F)\n-f dv/tb/tb.f\n' > $@
+
+# Unit testbenches of the FFT and the detector sweep
+test-unit: test-unit-fft test-unit-sweep test-unit-sweep-stripped
+
+test-unit-fft: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/unit/fft
+test-unit-fft:
+	$(call sim_cocotb,unit_fft,test_fft,bba_fft_tb,dv/unit/fft/fft_unit.f,$(SEED),bba_fft)
+
+test-unit-sweep test-unit-sweep-stripped: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/unit/sweep
+test-unit-sweep:
+	$(call sim_cocotb,unit_sweep,test_sweep,bba_sweep_harness,dv/unit/sweep/sweep_unit.f,$(SEED),bba_detector_sweep)
+
+test-unit-sweep-stripped:
+	$(call sim_cocotb,unit_sweep_stripped,test_sweep,bba_sweep_harness,dv/unit/sweep/sweep_unit.f,$(SEED),bba_detector_sweep,-GNeighborhoodEnable=0 +neighborhood=0)
+
+# Top-level tests of both builds
+test-top: $(addprefix test-top-,$(TOP_TESTS))
+
+test-top-%: $(TB_LIST)
+	$(call sim_cocotb,top_$*,test_bba_$*,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
+
+test-stripped: $(addprefix test-stripped-,$(TOP_TESTS))
+
+test-stripped-%: $(TB_LIST)
+	$(call sim_cocotb,stripped_$*,test_bba_$*,bba_tb_top,$(TB_LIST),$(SEED),bba_top,$(SIM_STRIPPED))
+
+# Peak-to-floor gain over 20 seeds, about 25 minutes
+test-heavy: $(TB_LIST)
+	$(call sim_cocotb,heavy_gain,test_bba_gain,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
 
 clean:
 	rm -rf $(BUILD)
 
-include tools/tools.mk
-include tools/sim.mk

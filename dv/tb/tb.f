@@ -1,0 +1,1 @@
+dv/tb/bba_tb_top.sv
