@@ -1,0 +1,65 @@
+# =============================================================================
+# synth.mk : gatesyn synthesis of both builds for ASAP7
+# =============================================================================
+
+# =============================================================================
+# Settings
+# =============================================================================
+GATESYN          ?= gatesyn
+PYTHON           ?= python3
+BUILD            ?= build
+RTL_F            ?= rtl/bba_rtl.f
+SYNTH_DIR        ?= $(BUILD)/synth
+SYNTH_PLATFORM   ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_THREADS    ?= 4
+SYNTH_EFFORT     ?= medium
+
+# The balanced goal gives back every picosecond that its layout estimate
+# allows, so every unit's slack ends near zero and the netlist's own timing
+# shows paths short by up to 0.2 ns. The speed goal shows the true headroom
+# of each unit for about 2% more area.
+SYNTH_GOAL       ?= speed
+
+SYNTH_TOP        := bba_top
+SYNTH_SDC        := syn/bba_top.sdc
+SYNTH_UNITS      := u_ingress u_code_window u_correlator u_corner_turn u_fft u_detector u_sequencer
+
+# Macros of the RAM wrapper: 12 corner-turn, 6 map and 1 replica
+SYNTH_MACROS     := fakeram7_256x256 fakeram_256x64
+SYNTH_MACRO_USE  := 19
+
+# Parameters of each build, as NAME=VALUE
+SYNTH_PARAMS_default  :=
+SYNTH_PARAMS_stripped := SecondaryEnable=0 DopplerRateEnable=0 NeighborhoodEnable=0
+
+# =============================================================================
+# Targets
+# =============================================================================
+.PHONY: synth synth-default synth-stripped
+
+# Both builds take SYNTH_THREADS cores each, so they run one after the other
+.NOTPARALLEL: synth
+
+synth: synth-default synth-stripped
+
+synth-default synth-stripped: synth-%:
+	@test -d $(SYNTH_PLATFORM)/lib/NLDM || \
+	  { echo "synth: no ASAP7 platform at '$(SYNTH_PLATFORM)' (set FLOW_HOME)"; exit 1; }
+	rm -rf $(SYNTH_DIR)/$*
+	mkdir -p $(SYNTH_DIR)/$*
+	@echo "synth-$*: log in $(SYNTH_DIR)/$*/synth.log"
+	@start=$$(date +%s); \
+	$(GATESYN) tools/synth.tcl -top $(SYNTH_TOP) -filelist $(RTL_F) -sdc $(SYNTH_SDC) \
+	  -out $(SYNTH_DIR)/$* -platform $(SYNTH_PLATFORM) \
+	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
+	  -units "$(SYNTH_UNITS)" $(addprefix -param ,$(SYNTH_PARAMS_$*)) \
+	  > $(SYNTH_DIR)/$*/synth.log 2>&1; \
+	status=$$?; echo "synth-$*: $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/$*/synth.log; exit 1; fi
+	@$(PYTHON) syn/synth_report.py --label "$(SYNTH_TOP) $*" \
+	  --results $(SYNTH_DIR)/$*/results.txt --estimate $(SYNTH_DIR)/$*/estimate.txt \
+	  --cells $(SYNTH_DIR)/$*/cells.txt \
+	  --endpoints $(SYNTH_DIR)/$*/endpoints.txt --paths $(SYNTH_DIR)/$*/paths.txt \
+	  --unit-paths $(SYNTH_DIR)/$*/unit_paths.txt --units $(SYNTH_UNITS) \
+	  $(addprefix --macro ,$(SYNTH_MACROS)) --expect-macros $(SYNTH_MACRO_USE) \
+	  > $(SYNTH_DIR)/$*/summary.txt; status=$$?; cat $(SYNTH_DIR)/$*/summary.txt; exit $$status

@@ -1,0 +1,132 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis and timing reports for ASAP7
+# =============================================================================
+
+# =============================================================================
+# Arguments
+# =============================================================================
+# Words come in "-name value" pairs, and -param may repeat
+array set option {-threads 2 -param {} -paths 1000 -units {} -effort medium -goal balanced}
+foreach {name value} $argv {
+  if {$name eq "-param"} {
+    lappend option(-param) $value
+  } else {
+    set option($name) $value
+  }
+}
+foreach name {-top -filelist -sdc -out -platform} {
+  if {![info exists option($name)]} {
+    error "synth.tcl: $name is missing"
+  }
+}
+set out $option(-out)
+set platform $option(-platform)
+file mkdir $out
+
+# File list, with nested -f lists read relative to the working folder
+proc read_filelist {path} {
+  set files {}
+  set channel [open $path r]
+  set words [regsub -all {//[^\n]*|#[^\n]*} [read $channel] ""]
+  close $channel
+  set pending ""
+  foreach word $words {
+    if {$pending eq "-f"} {
+      set files [concat $files [read_filelist $word]]
+      set pending ""
+    } elseif {$word in {-f -F}} {
+      set pending "-f"
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+# =============================================================================
+# Libraries: slow corner, standard cells first for the ps time unit
+# =============================================================================
+set lib_dir $platform/lib/NLDM
+set cell_libs {}
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
+}
+set macro_libs [list $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram_256x64.lib]
+foreach lib [concat $cell_libs $macro_libs] {
+  read_liberty $lib
+}
+
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef $platform/lef/fakeram7_256x256.lef
+read_lef $platform/lef/fakeram_256x64.lef
+flow_source $platform/setRC.tcl
+
+# Cells that the platform's own flow leaves out
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+
+# =============================================================================
+# Design
+# =============================================================================
+set rtl_options [list -top $option(-top)]
+foreach param $option(-param) {
+  lappend rtl_options -parameter $param
+}
+read_rtl {*}$rtl_options {*}[read_filelist $option(-filelist)]
+
+set_reset_inputs rst_ni
+set_design_rules -same_polarity -no_loops
+set_thread_count $option(-threads)
+
+read_sdc $option(-sdc)
+
+synthesize -goal $option(-goal) -effort $option(-effort) -removed $out/removed.txt
+
+# =============================================================================
+# Results
+# =============================================================================
+write_netlist $out/netlist.v
+report_results > $out/results.txt
+report_cell_usage -flat > $out/cells.txt
+report_memories > $out/memories.txt
+report_check_types > $out/design_rules.txt
+report_estimate -path_count 4 > $out/estimate.txt
+
+# Every timed endpoint, one line each
+report_checks -path_count 1000000 -format end > $out/endpoints.txt
+
+# Every failing path in full, or the worst one when all are met
+if {[worst_slack] < 0} {
+  report_checks -path_count $option(-paths) -slack_max 0 > $out/paths.txt
+} else {
+  report_checks -path_count 1 > $out/paths.txt
+}
+
+# Worst path into each unit, found by the instance prefix of its endpoints
+set units $option(-units)
+if {$units eq ""} {
+  set found {}
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    set dot [string first . $name]
+    if {$dot > 0} {
+      dict set found [string range $name 0 [expr {$dot - 1}]] 1
+    }
+  }
+  set units [lsort [dict keys $found]]
+}
+set data_pins [all_registers -data_pins]
+set unit_file [open $out/unit_paths.txt w]
+close $unit_file
+foreach unit $units {
+  set ends {}
+  foreach pin $data_pins {
+    if {[string match "[string map {[ \\[ ] \\]} $unit].*" [get_full_name $pin]]} {
+      lappend ends $pin
+    }
+  }
+  if {[llength $ends] > 0} {
+    report_checks -path_count 1 -to $ends >> $out/unit_paths.txt
+  }
+}
