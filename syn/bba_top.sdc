@@ -1,0 +1,62 @@
+# =============================================================================
+# bba_top.sdc : timing constraints of the acquisition engine
+# =============================================================================
+
+# =============================================================================
+# Clock
+# =============================================================================
+# Times are in ps and loads in fF, the units of the ASAP7 cell libraries
+set clock_period 2546.0
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# Jitter allowance only, since the clock tree is not yet built
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold  10.0 [get_clocks clk]
+
+# =============================================================================
+# Port budgets
+# =============================================================================
+# Every port shares the core clock. The block is given 70% of the period on
+# each side of a port, and the rest belongs to the logic outside it. The
+# minimum delays are the hold budget: the driver's shortest clock-to-output
+# on inputs and the receiver's hold time on outputs.
+set input_delay_max  [expr {0.30 * $clock_period}]
+set input_delay_min  50.0
+set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_min 20.0
+
+set input_ports [all_inputs -no_clocks]
+
+set_input_delay  -clock clk -max $input_delay_max  $input_ports
+set_input_delay  -clock clk -min $input_delay_min  $input_ports
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# Port electrical environment
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
+set_load 4.0 [all_outputs]
+
+# =============================================================================
+# Reset network
+# =============================================================================
+# rst_ni asserts with no relation to the clock and is released through the
+# two-flop synchronizer, so the port itself is never timed.
+set_false_path -from [get_ports rst_ni]
+
+# The synchronized reset is one unbuffered net to every asynchronous clear
+# and to the few data gates that hold outputs low in reset, until placement
+# builds its tree. Before that, its recovery checks and its paths from the
+# synchronizer would report a wire that does not exist yet, so both are left
+# out. The synchronizer's own flop-to-flop hop has no logic and goes with
+# them. Layout steps that have built the reset tree set TIME_RESET_TREE=1 to
+# time it.
+if {![info exists ::env(TIME_RESET_TREE)] || $::env(TIME_RESET_TREE) != 1} {
+  set_false_path -to [all_registers -async_pins]
+
+  # A unit built alone has no synchronizer
+  set reset_sync [get_cells -quiet -hierarchical *u_reset_sync*]
+  if {[llength $reset_sync] > 0} {
+    set_false_path -from $reset_sync
+  }
+}
