@@ -15,6 +15,7 @@ STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 
 include tools/tools.mk
 include tools/sim.mk
+include tools/synth.mk
 
 .PHONY: all ci lint lint-default lint-stripped elab test model-test clean
 
