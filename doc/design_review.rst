@@ -9,10 +9,11 @@ Findings
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added four more
-cases. Each finding below gives the failing case, its severity, the fix that
-is now part of the specification and the test or run that covers it. A
-covering test marked as planned is not yet in the suite and is tracked in the
-known issues of the README.
+cases. One later change of the fixed-point definition, found by the tests, is
+entered the same way. Each finding below gives the failing case, its severity, the fix that
+is now part of the specification and the test that covers it. A test named
+as planned is not yet in the suite and is listed in the known issues of the
+README.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -31,7 +32,8 @@ known issues of the README.
      - The start rule is applied on every sample with a signed 32-bit
        difference, a job that cannot start on its sample is LATE, and
        timestamps are at most 2^31 - 1 samples ahead.
-     - planned: timestamp inside the previous dwell and across the wrap
+     - ``test_bba_control.timestamp_inside_previous_dwell``; the counter
+       wrap is planned
    * - 2
      - An OVERRUN job left a buffer in WRITE and its map hold was never
        released, so every later job overran. Five jobs could need four
@@ -40,60 +42,61 @@ known issues of the README.
      - OVERRUN is cleaned up like abort, a map token replaces the sweep gate,
        a report register decouples the map from the result FIFO, and job
        records replace the context limit.
-     - planned: TREADY held low across jobs, input overflow mid-segment
+     - ``test_bba_stream.ready_low_across_jobs``,
+       ``test_bba_control.input_overflow``
    * - 3
      - An abort meant for one job lands a cycle after its last sample and
        aborts the next job.
      - wrong job aborted
      - Abort names a job tag, an abort that finds no abortable job sets
        ``ABORT_MISSED``, and an abort-all bit is provided.
-     - planned: abort swept over the 24 cycles around a job boundary
+     - ``test_bba_abort`` (queued, running while the FFT drains, abort-all);
+       the sweep over the 24 cycles around a job boundary is planned
    * - 4
      - A reset in the middle of a report leaves a fragment that a consumer
        outside the reset joins to the next report.
      - corrupted report
      - Every report starts with a start code, its beat count and a
        sequence number.
-     - planned: reset in mid-report
+     - ``test_bba_control.reset_in_mid_report``
    * - 5
      - The secondary chip stepped once per code period instead of once per
        millisecond, 4 to 16 times too fast for the test codes.
      - missed requirement
      - A per-slot secondary chip length S and a position counter modulo S
        beside the chip index.
-     - ``test_corners``: 511-chip code with S = 2,046 and a transition
-       inside a segment
+     - ``test_bba_corners.secondary_transition_in_segment``
    * - 6
      - Halving every FFT stage bounds the magnitude but not the components,
        so a stepped-phase full-scale frame wraps the 18-bit word.
      - data corruption
      - One guard bit above the normalized input and saturation at the
        twiddle outputs, the same in the model.
-     - FFT unit test with full-scale diagonal and stepped-phase frames, and
-       the top-level strong-signal test
+     - ``test_fft`` (unit) with full-scale diagonal and stepped-phase
+       frames, ``test_bba_corners.strong_signal_block_exponent``
    * - 7
      - A 256 x 32 replica macro holds only four of the eight slots.
      - missed requirement
      - One 256 x 64 macro with 64 chips per word.
-     - ``test_corners``: all eight slots loaded, job on slot 7
+     - ``test_bba_corners.eight_slots_job_on_slot_7``
    * - 8
      - The job-boundary hold of the map applies up to M x L = 548 at L = 16,
        not only at 512 samples.
      - lesser
      - Condition restated; the worst single-segment report comes within
        7,584 cycles.
-     - planned: L = 32 job followed by K = 1, L = 16 jobs at M = 32, 33, 34
+     - ``test_bba_stream.l32_then_l16_no_sample_lost``
    * - 9
      - A full input FIFO adds up to 72 cycles to the report latency.
      - lesser
      - Budget row annotated; 13,308 cycles worst case at L = 32.
-     - planned: input jitter that fills the FIFO at the dwell's end
+     - ``test_bba_jobs.job_l32_k1`` (last sample behind a full input FIFO)
    * - 10
      - Codes shorter than 192 chips appear more than once in the window, so
        the second peak is an alias of the peak.
      - lesser
      - Stated in the specification, and the tests expect it.
-     - ``test_corners``: 127-chip code
+     - ``test_bba_corners.short_code_alias``
    * - 11
      - LATE and aborted jobs have nowhere to wait for their turn to report,
        so a LATE job at the queue head makes a correctly timed job behind
@@ -103,8 +106,7 @@ known issues of the README.
        when the report enters the result FIFO. LATE and aborted jobs leave
        the queue at once, and a submit is refused when every record is in
        use.
-     - planned: job timed inside a running dwell followed by a job timed
-       for the sample after it
+     - ``test_bba_control.timestamp_inside_previous_dwell``
    * - 12
      - A code slot rewritten while a queued or running job uses it gives a
        wrong peak with no error.
@@ -112,22 +114,32 @@ known issues of the README.
      - Writes to the slot registers and replica RAM of a slot in use are
        refused with ``pslverr_o``, and a submit checks the window start
        against the slot's lengths.
-     - planned: register test writing a slot in use
+     - ``test_bba_regs.submit_refusals``
    * - 13
      - The asynchronous reset release was not synchronized, so flops could
        leave reset on different edges.
      - corrupted state
      - A wrapped two-stage reset synchronizer releases every flop on the
        same edge, and no port accepts a transfer while it holds reset.
-     - planned: APB access and sample in the first cycle after reset
+     - ``test_bba_control.reset_in_mid_job``
    * - 14
      - The direction of the code window was open, and the preload text
        contradicted the shift rule.
      - wrong code phase
      - Hypothesis n is n half-chips earlier than the window start, and the
        preload fills the window walking back from the window start.
-     - ``test_basic``: single jobs with the signal placed at a chosen
+     - ``test_bba_jobs``: single jobs with the signal placed at a chosen
        hypothesis
+
+   * - 15
+     - A carrier word of zero holds the mixer's phase where 40 x / 16 ties
+       for every odd input, so a fixed tie direction moves weak peaks by up
+       to 0.4 dB against the float model, ties up through a steady offset
+       and ties to even through a 20% gain loss on inputs of +/-1.
+     - missed requirement
+     - Ties round up on even job samples and down on odd ones.
+     - ``test_bba_corners.weak_half_bin_zero_carrier``,
+       ``test_bba_gain.weak_peaks_static_carrier``
 
 Checks that held
 ================

@@ -1,0 +1,122 @@
+# Brownbul-ACQ
+
+Brownbul-ACQ is a frequency-parallel GNSS acquisition engine in SystemVerilog.
+It searches 384 code-phase hypotheses at half-chip spacing on a live
+16.368 Msps complex sample stream, with a 16- or 32-point FFT Doppler search
+and noncoherent dwells of up to 64 segments, and reports each job on a 64-bit
+AXI4-Stream. It runs on one 392.832 MHz clock, so every input sample gets a
+24-cycle sweep over the 384 hypotheses. The algorithm is the modified parallel
+frequency acquisition of *Parallel Frequency Acquisition Algorithm for BeiDou
+Software Receiver Based on Coherent Downsampling* (section 3).
+
+## Block diagram
+
+```
+ samples  +-----------+ 6b cplx +------------+ 16 x 24b/cyc +-------------+ 1 pt/cyc +---------+
+ -------->| ingress   |-------->| correlator |------------->| corner turn |--------->| FFT     |
+ 4b I/Q   | FIFO, NCO |         | 16 x 24    |    dumps     | 2 buffers   |  frames  | R2^2SDF |
+          | mixer     |         +------------+              +-------------+          +---------+
+          +-----------+               ^ 16 chips/cycle                                    |
+               ^ start rule     +-------------+                                           v
+ APB4 ----> job sequencer ----> | code window |                        +--------------------------+
+ AXI4-S <-- result FIFO  <----- | replica RAM |   report register <----| power, noncoherent map,  |
+ irq    <-- registers           +-------------+                        | detector sweep           |
+                                                                       +--------------------------+
+```
+
+## Features
+
+- Code wipe-off against eight software-loaded replica codes of 127 to 2,046
+  chips, with a 32-bit fractional code NCO and a window that wraps across the
+  end of the code.
+- Complex down-conversion by a 32-bit carrier NCO with Doppler-rate aiding and
+  a quarter-wave sine table, mixed to 6-bit I and Q.
+- Coherent downsampling by M = 32 to 511 in a 16 x 24 correlator bank, with
+  secondary-code wipe-off at the dump.
+- Ping-pong corner-turn memory with a block exponent per hypothesis.
+- Radix-2^2 single-path delay feedback FFT of 16 or 32 points at one point
+  per cycle.
+- Noncoherent accumulation over K = 1 to 64 segments with per-row exponent
+  alignment, a peak, a second peak outside the peak's 3 x 3 neighborhood, the
+  cell mean as floor, an exact threshold test and the 3 x 3 neighborhood.
+- An 8-entry job queue with timestamped or immediate starts, back-to-back
+  dwells with no lost sample, abort by tag, OVERRUN recovery and one
+  self-framing report per job in submission order.
+- Three parameters of `bba_top` leave out secondary wipe-off
+  (`SecondaryEnable`), Doppler-rate aiding (`DopplerRateEnable`) and the
+  neighborhood report (`NeighborhoodEnable`). The default build has all three,
+  and the stripped build with none is linted, elaborated and tested as well.
+
+The ports, registers, report format and the bit-exact processing are
+specified in `doc/interface.rst`. The unit contracts are in
+`doc/microarchitecture.rst`, the design review in `doc/design_review.rst` and
+the C register header is `include/bba_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the design, one folder per unit, with `.f` file lists (`bba_rtl.f` for synthesis, `bba_sim.f` with checkers and macro models) |
+| `dv/model/` | bit-exact fixed-point model, NumPy float model and stimulus generators |
+| `dv/tb/`, `dv/tests/` | cocotb testbench and top-level tests |
+| `dv/unit/` | unit testbenches of the FFT and the detector sweep |
+| `doc/` | specification, microarchitecture and design review |
+| `syn/` | constraints and the synthesis summary script |
+| `scripts/` | generators of the two constant tables |
+| `tools/` | everything that names the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
+
+## Building and testing
+
+The test command is:
+
+```
+make ci
+```
+
+It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
+synthesis tool's elaboration checks refusing latches, loops, undriven and
+multiply driven nets, on both builds) and `test` (the model's own checks, the
+FFT and detector-sweep unit testbenches, and eight top-level test modules on
+both builds, every run from a random initial state with assertions on). The
+testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
+installs them and runs `make ci`.
+
+Other targets:
+
+| Target | What it runs |
+|---|---|
+| `make test-heavy` | peak-to-floor gain over 20 seeds and weak peaks at a zero carrier word, about 25 minutes |
+| `make synth` | synthesis of both builds for ASAP7 at the slow corner, about 3 minutes |
+| `make test-top-<module>`, `make test-stripped-<module>` | one top-level test module |
+
+## Measured results
+
+Each figure names the target that measured it.
+
+| Figure | Target | Result |
+|---|---|---|
+| report latency, L = 16 (bound 14,000 cycles) | `make test-top-jobs` | 6,641 cycles, 6,710 with bunched input |
+| report latency, L = 32 | `make test-top-jobs` | 13,169 cycles, 13,238 with the last sample behind a full input FIFO |
+| latency of an L = 16 job right after an L = 32 job, M = 32 | `make test-top-stream` | 7,475 cycles |
+| cell powers and reports against the fixed-point model | `make test` | bit-exact in every job of every test |
+| detected peaks against the float model (budget 0.3 dB) | `make test` | within 0.3 dB in every job |
+| false-alarm rate at a programmed 10^-2, K = 1 | `make test-top-false_alarm` | 378 of 36,864 cells (1.03 x 10^-2) |
+| false-alarm rate at a programmed 10^-2, K = 4 | `make test-top-false_alarm` | 184 of 18,432 cells (0.998 x 10^-2) |
+| synthesis, default build | `make synth` | 141,272 cells, 34,359 flops, 19 macros, worst slack +500.6 ps at 2,546 ps |
+| synthesis, stripped build | `make synth` | 133,316 cells, 32,637 flops, 19 macros, worst slack +512.0 ps |
+
+The gain over 20 seeds (`make test-heavy`) was measured at 29.76 dB against an
+expected 30.10 dB at zero offset, 28.84 against 29.19 dB at a quarter bin,
+26.51 against 26.18 dB at half a bin and 28.46 against 28.62 dB at -3.3 bins.
+That run predates the mixer's alternating tie rule and was not repeated.
+
+## Known issues
+
+- Place and route (`make pnr`), equivalence of the routed netlist and a
+  gate-level run of the synthesized netlist are not built yet.
+- The full-size latency set (M = 511, K = 64) and the counter-wrap timestamp
+  are not in the suite yet.
+- The abort write swept over the 24 cycles around a job boundary is not in the
+  suite yet.
+- The formal proofs, the coverage target and the mutant run are not part of
+  CI yet.
