@@ -102,8 +102,8 @@ Each figure names the target that measured it.
 | detected peaks against the float model (budget 0.3 dB) | `make test` | within 0.3 dB in every job |
 | false-alarm rate at a programmed 10^-2, K = 1 | `make test-top-false_alarm` | 378 of 36,864 cells (1.03 x 10^-2) |
 | false-alarm rate at a programmed 10^-2, K = 4 | `make test-top-false_alarm` | 184 of 18,432 cells (0.998 x 10^-2) |
-| synthesis, default build | `make synth` | 141,272 cells, 34,359 flops, 19 macros, worst slack +500.6 ps at 2,546 ps |
-| synthesis, stripped build | `make synth` | 133,316 cells, 32,637 flops, 19 macros, worst slack +512.0 ps |
+| synthesis, default build | `make synth` | 141,610 cells, 34,547 flops, 19 macros, worst slack +526.1 ps at 2,546 ps |
+| synthesis, stripped build | `make synth` | 133,430 cells, 32,825 flops, 19 macros, worst slack +477.4 ps |
 
 The gain over 20 seeds (`make test-heavy`) was measured at 29.76 dB against an
 expected 30.10 dB at zero offset, 28.84 against 29.19 dB at a quarter bin,
