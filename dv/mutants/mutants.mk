@@ -1,0 +1,23 @@
+# =============================================================================
+# mutants.mk : mutant draw and run targets
+# =============================================================================
+
+MUTANT_TABLE   ?= dv/mutants/mutants.csv
+MUTANT_SEED    ?= 1
+MUTANT_WORK    ?= $(abspath $(BUILD))/mutants
+MUTANT_JOBS    ?= $(JOBS)
+MUTANT_TIMEOUT ?= 900
+MUTANT_UNITS   ?=
+MUTANT_IDS     ?=
+
+.PHONY: mutants mutants-draw
+
+# Every row of the table on its own copy, then the survivor check
+mutants:
+	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# New rows appended to the table; a later draw needs a seed not used before
+mutants-draw:
+	$(PYTHON) scripts/draw_mutants.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED)

@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : run every mutant of the table on its own copy
+# =============================================================================
+"""Apply each row of the mutant table to a copy of the repository and run its test.
+
+A row is killed when its make target fails on the copy, which includes a
+testbench cycle watchdog and a failed assertion. It survives when the target
+passes. A copy whose test never starts does not build: the row leaves the
+table. A wall-clock time-out is reported as such and is never a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as tree
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import draw_mutants  # noqa: E402
+
+ROOT = draw_mutants.ROOT
+COPIED = ("rtl", "dv", "tools", "syn", "scripts", "Makefile")
+WAIVERS_MAX = 2
+ROWS_MIN = 30
+
+
+# =============================================================================
+# Copy and fault
+# =============================================================================
+def locate(row):
+    """Line number holding the row's old text, or None when the line is gone."""
+    lines = (ROOT / row["file"]).read_text().splitlines()
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def make_copy(row, number: int, work: pathlib.Path) -> pathlib.Path:
+    copy = work / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", ".pytest_cache", "build")
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name, ignore=ignore)
+        elif source.exists():
+            shutil.copy2(source, copy / name)
+
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[number - 1] = indent + row["new"] + ending
+    target.write_text("".join(lines))
+    return copy
+
+
+# =============================================================================
+# Equivalence proof of a surviving row
+# =============================================================================
+def design_files(base: pathlib.Path, unit: str):
+    """Packages first, then the synthesizable files of the unit, common and models."""
+    files = [base / "rtl" / "bba_pkg.sv"]
+    files += sorted((base / "rtl" / unit).glob("*_pkg.sv"))
+    for folder in dict.fromkeys((unit, "common", "models")):
+        files += [path for path in sorted((base / "rtl" / folder).glob("*.sv"))
+                  if not path.name.endswith(("_checker.sv", "_bind.sv", "_pkg.sv"))]
+    return files
+
+
+def prove_equivalent(row, copy: pathlib.Path, timeout: float):
+    """eqy on the module of the mutated file, the repository against the copy."""
+    top = pathlib.Path(row["file"]).stem
+    folder = copy / "equivalence"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir()
+    sections = []
+    for name, base in (("gold", ROOT), ("gate", copy)):
+        files = " ".join(str(path) for path in design_files(base, row["unit"]))
+        sections.append(f"[{name}]\nread_slang {files} --top {top}\nprep -top {top}\n"
+                        "memory_map\n")
+    config = folder / "mutant.eqy"
+    config.write_text("\n".join(sections)
+                      + "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    environment = dict(os.environ, TMPDIR="/tmp")
+    with open(folder / "eqy.log", "w") as log:
+        process = subprocess.Popen(["eqy", "-f", str(config), "-d", str(folder / "run")],
+                                   stdout=log, stderr=subprocess.STDOUT, env=environment,
+                                   cwd=folder, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False, f"equivalence proof ran past {timeout:.0f} s"
+    if code == 0:
+        return True, f"proved equivalent, see {folder / 'eqy.log'}"
+    return False, f"equivalence not proved (exit {code}), see {folder / 'eqy.log'}"
+
+
+# =============================================================================
+# One run
+# =============================================================================
+def run_folder_verdict(copy: pathlib.Path):
+    """Whether the test started, and the names of its failed cases."""
+    started = False
+    failed = []
+    for results in sorted((copy / "build" / "sim").glob("*/results.xml")):
+        started = True
+        try:
+            cases = list(tree.parse(results).getroot().iter("testcase"))
+        except tree.ParseError:
+            continue
+        failed += [case.get("name") for case in cases
+                   if case.find("failure") is not None or case.find("error") is not None]
+    for log in sorted((copy / "build" / "sim").glob("*/sim.log")):
+        if "cocotb.regression" in log.read_text(errors="replace"):
+            started = True
+    return started, failed
+
+
+def run_one(row, number: int, work: pathlib.Path, timeout: float):
+    began = time.monotonic()
+    copy = make_copy(row, number, work)
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    log_path = work / f"{row['id']}.log"
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["make", "-C", str(copy), row["test"]], stdout=log,
+                                   stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", f"no verdict within {timeout:.0f} s", time.monotonic() - began
+
+    seconds = time.monotonic() - began
+    started, failed = run_folder_verdict(copy)
+    if code == 0:
+        if row.get("waiver", "").strip().lower().startswith("equivalent"):
+            proved, detail = prove_equivalent(row, copy, timeout)
+            return ("equivalent" if proved else "survived"), detail, time.monotonic() - began
+        return "survived", "test passed", seconds
+    if not started:
+        return "no-build", f"test never started, see {log_path}", seconds
+    detail = ", ".join(failed) if failed else "simulation ended with an error"
+    return "killed", detail, seconds
+
+
+# =============================================================================
+# Table
+# =============================================================================
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=pathlib.Path, default=draw_mutants.TABLE)
+    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=900.0, help="seconds per run")
+    parser.add_argument("--units", nargs="*", help="only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--no-update", action="store_true",
+                        help="leave the table as it is and write the results to --work only")
+    arguments = parser.parse_args()
+
+    table = arguments.table.resolve()
+    rows = draw_mutants.read_table(table)
+    draws = draw_mutants.read_draws(table)
+    work = arguments.work.resolve()
+    work.mkdir(parents=True, exist_ok=True)
+
+    selected = [row for row in rows
+                if (not arguments.units or row["unit"] in arguments.units)
+                and (not arguments.ids or row["id"] in arguments.ids)]
+    if not selected:
+        print("no mutant rows selected")
+        return 1
+
+    outcomes = {}
+    runnable = []
+    for row in selected:
+        number = locate(row)
+        if number is None:
+            outcomes[row["id"]] = ("line-gone", f"{row['file']}:{row['line']} no longer holds "
+                                   "the old text", 0.0)
+        else:
+            if number != int(row["line"]):
+                print(f"{row['id']}: old text moved from line {row['line']} to {number}")
+                row["line"] = str(number)
+            runnable.append((row, number))
+
+    began = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        futures = {pool.submit(run_one, row, number, work, arguments.timeout): row
+                   for row, number in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcomes[row["id"]] = future.result()
+            result, detail, seconds = outcomes[row["id"]]
+            print(f"{row['id']} {row['test']:18} {result:9} {seconds:6.0f} s  {detail}",
+                  flush=True)
+    elapsed = time.monotonic() - began
+
+    # Results into the table; rows that do not build or lost their line leave it
+    kept = []
+    removed = []
+    for row in rows:
+        if row["id"] in outcomes:
+            result = outcomes[row["id"]][0]
+            if result in ("no-build", "line-gone"):
+                removed.append((row, result))
+                continue
+            row["result"] = result
+        kept.append(row)
+
+    with open(work / "results.csv", "w", newline="") as stream:
+        writer = csv.writer(stream)
+        writer.writerow(("id", "unit", "kind", "test", "result", "seconds", "detail"))
+        for row in selected:
+            result, detail, seconds = outcomes[row["id"]]
+            writer.writerow((row["id"], row["unit"], row["kind"], row["test"], result,
+                             f"{seconds:.0f}", detail))
+
+    if not arguments.no_update:
+        draw_mutants.write_table(table, kept, draws)
+
+    # Verdict
+    counts = {}
+    for result, _, _ in outcomes.values():
+        counts[result] = counts.get(result, 0) + 1
+    print(f"{len(outcomes)} mutants in {elapsed:.0f} s: "
+          + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    for row, result in removed:
+        print(f"{row['id']}: {result}, removed from the table ({row['file']}:{row['line']})")
+
+    failures = []
+    # A proved equivalence is not a waiver
+    waived = [row for row in kept if row.get("waiver", "").strip()
+              and not row["waiver"].strip().lower().startswith("equivalent")]
+    if len(waived) > WAIVERS_MAX:
+        failures.append(f"{len(waived)} waivers, at most {WAIVERS_MAX} allowed")
+    for row in selected:
+        result = outcomes[row["id"]][0]
+        if result == "survived" and row not in waived:
+            failures.append(f"{row['id']} survived {row['test']} without a waiver or proof")
+        if result == "timeout":
+            failures.append(f"{row['id']} gave no verdict in time")
+    if not arguments.units and not arguments.ids and len(kept) < ROWS_MIN:
+        failures.append(f"the table holds {len(kept)} rows, fewer than {ROWS_MIN}: draw more")
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
