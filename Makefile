@@ -16,6 +16,9 @@ STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 include tools/tools.mk
 include tools/sim.mk
 include tools/synth.mk
+include dv/coverage/coverage.mk
+include formal/formal.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all ci lint lint-default lint-stripped elab test model-test clean
 

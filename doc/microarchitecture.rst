@@ -221,10 +221,12 @@ Start bound
 
 While samples arrive no more than one sample period apart, an immediate job
 starts within 256 cycles of the first cycle in which it is at the head of the
-queue and no job is taking samples. The bound covers about 195 cycles of
-preload, one sample period to the next pop and two cycles to the decision.
-The count restarts when the head changes, a job starts taking samples or a
-sample period passes without a sample.
+queue and no job is taking samples. The code window must report the preload
+of such a head within 230 cycles (about 195 are measured), and the ingress
+then decides within 25 cycles: one sample period to the next pop and the
+decision itself. The count restarts when the head changes, a job starts
+taking samples or a sample period passes without a sample. The formal proof
+of this bound assumes the 230-cycle preload, which simulation checks.
 
 Pipeline and budget
 ===================

@@ -35,7 +35,9 @@ module bba_code_window_checker
 );
 
   localparam int unsigned ReplicaWaitMax = 64;
-  localparam int unsigned PreloadCyclesMax = 256;
+  // The start bound takes a preload within 230 cycles of a new head, and a few
+  // of those pass before the load begins.
+  localparam int unsigned PreloadCyclesMax = 226;
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(SlotCount - 1);
 
   code_bits_t expected_bits;
