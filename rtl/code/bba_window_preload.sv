@@ -34,6 +34,8 @@ module bba_window_preload
 );
 
   localparam int unsigned CountWidth = $clog2(PreloadChips + 2);
+  localparam int unsigned HeadSettleCycles = 6;
+  localparam int unsigned SettleWidth = $clog2(HeadSettleCycles + 1);
 
   shadow_state_e                        shadow_state_q;
   shadow_state_e                        shadow_state_d;
@@ -61,6 +63,8 @@ module bba_window_preload
   logic                                 walk_last;
   logic                                 walk_shift;
   logic                                 unused_event;
+  logic          [     SettleWidth-1:0] settle_q;
+  logic                                 head_settled;
 
   // ===========================================================================
   // Shadow state
@@ -85,15 +89,31 @@ module bba_window_preload
       end
     end else if (claim) begin
       shadow_state_d = window_preload_swap_i ? ShadowEmpty : ShadowClaimed;
-    end else if (late_hit || !sequencer_preload_head_i.valid) begin
+    end else if (late_hit || (!sequencer_preload_head_i.valid && head_settled)) begin
       shadow_state_d = ShadowEmpty;
-    end else if ((shadow_state_q == ShadowEmpty) || !head_match) begin
+    end else if ((shadow_state_q == ShadowEmpty && sequencer_preload_head_i.valid)
+                 || (!head_match && head_settled)) begin
       shadow_state_d = ShadowLoading;
       shadow_load    = 1'b1;
     end else if (walk_last) begin
       shadow_state_d = ShadowReady;
     end
   end
+
+  // A start decided on the previous head can arrive a few cycles after the head
+  // has moved on, for example when the head job is aborted, so the shadow keeps
+  // its record claimable until the new head has held for HeadSettleCycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (head_match || shadow_state_q == ShadowEmpty) begin
+      settle_q <= '0;
+    end else if (!head_settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign head_settled = settle_q == SettleWidth'(HeadSettleCycles);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
