@@ -334,8 +334,11 @@ Abort
 -----
 
 A write to ``ABORT`` with ``ALL`` = 0 ends the job whose tag equals ``TAG`` if
-that job is queued or is still taking samples. A job whose last sample has
-been taken reports normally. When no such job exists, ``ABORT_MISSED`` is set.
+that job is queued or is still taking samples. A job takes samples until its
+last sample leaves the input FIFO, and a job whose last sample has left
+reports normally. The write acts on samples that leave the FIFO from the
+third cycle after its access phase on. When no such job exists,
+``ABORT_MISSED`` is set.
 A write with ``ALL`` = 1 ends the running job and every queued job. Each ended
 job gets an ABORTED report in its turn.
 

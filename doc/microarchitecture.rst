@@ -186,8 +186,8 @@ A job that is taking samples is ended early by an abort, by an input FIFO
 overflow or by a segment that finds no free buffer (OVERRUN). The sequencer
 sends ``sequencer_ingress_stop`` (``job_stop_t``, a one-cycle pulse) with the
 job's record. The ingress keeps the request until its next pop. If the job is
-still taking samples then and the popped sample is not its last one, the job
-ends before that sample, which is then handled as a sample outside a job (the
+still taking samples then, the job ends before that sample, even when it is
+the job's last one, which is then handled as a sample outside a job (the
 start rule applies to it), and the ingress reports ``last`` with ``stopped``
 set and the index of that sample. Otherwise the request is dropped, the job
 reports normally and an abort sets ``ABORT_MISSED``.

@@ -309,14 +309,8 @@ module bba_ingress
     end
   end
 
-  // Stop at the pop, from the position of the popped sample
-  logic next_last_s0;
-
-  assign next_last_s0 = position_q.dump_sample == params_q.m_last
-                        && position_q.dump == (params_q.l32 ? DumpLast32 : DumpLast16)
-                        && position_q.segment == params_q.k_last;
-  assign stop_s0 = fifo_pop_s0 && stop_pending_q && running_q
-                   && params_q.record == stop_record_q && !next_last_s0;
+  // Stop at the pop, before the popped sample, even when it is the job's last
+  assign stop_s0 = fifo_pop_s0 && stop_pending_q && running_q && params_q.record == stop_record_q;
 
   // Job state
   always_ff @(posedge clk_i or negedge rst_ni) begin

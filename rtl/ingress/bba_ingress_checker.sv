@@ -232,11 +232,9 @@ module bba_ingress_checker
   stopped_on_request :
   assert property (@(posedge clk_i) disable iff (!checking_q) job_event.stopped |-> stop_at_pop_q);
 
-  // A matching request at a pop either stops the job there or meets its last
-  // sample, whose last pulse follows two cycles later
+  // A matching request at a pop stops the job there
   request_taken :
-  assert property (@(posedge clk_i) disable iff (!checking_q)
-      stop_at_pop_q && !job_event.stopped |-> ##2 (job_event.last && !job_event.stopped));
+  assert property (@(posedge clk_i) disable iff (!checking_q) stop_at_pop_q |-> job_event.stopped);
 
   no_start_while_running :
   assert property (@(posedge clk_i) disable iff (!checking_q) job_event.start |-> !job_open_q);
