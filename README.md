@@ -105,10 +105,11 @@ Each figure names the target that measured it.
 | synthesis, default build | `make synth` | 141,610 cells, 34,547 flops, 19 macros, worst slack +526.1 ps at 2,546 ps |
 | synthesis, stripped build | `make synth` | 133,430 cells, 32,825 flops, 19 macros, worst slack +477.4 ps |
 
-The gain over 20 seeds (`make test-heavy`) was measured at 29.76 dB against an
-expected 30.10 dB at zero offset, 28.84 against 29.19 dB at a quarter bin,
-26.51 against 26.18 dB at half a bin and 28.46 against 28.62 dB at -3.3 bins.
-That run predates the mixer's alternating tie rule and was not repeated.
+The gain over 20 seeds (`make test-heavy`) was 29.75 dB against an expected
+30.10 dB at zero offset, 28.83 against 29.19 dB at a quarter bin, 26.48
+against 26.18 dB at half a bin and 28.47 against 28.62 dB at -3.3 bins, all
+within the 1 dB budget. The same target found 60 of 60 weak peaks at half a
+bin from a zero carrier word within 0.3 dB of the float model.
 
 ## Known issues
 
