@@ -43,10 +43,10 @@ lint-stripped:
 # Tests
 # -----------------------------------------------------------------------------
 TB_LIST       := $(BUILD)/sim/bba_tb.f
-TOP_TESTS     := regs jobs corners stream control abort false_alarm random
+TOP_TESTS     := regs regs2 jobs corners stream control abort jobctl false_alarm random
 SIM_BUILD_DIR := $(abspath $(BUILD))/sim
 
-.PHONY: test-unit test-top test-stripped test-heavy
+.PHONY: test-unit test-top test-stripped test-heavy test-heavy-gain test-heavy-latency
 
 test: model-test test-unit test-top test-stripped
 
@@ -81,9 +81,15 @@ test-stripped: $(addprefix test-stripped-,$(TOP_TESTS))
 test-stripped-%: $(TB_LIST)
 	$(call sim_cocotb,stripped_$*,test_bba_$*,bba_tb_top,$(TB_LIST),$(SEED),bba_top,$(SIM_STRIPPED))
 
-# Peak-to-floor gain over 20 seeds, about 25 minutes
-test-heavy: $(TB_LIST)
+# Peak-to-floor gain over 20 seeds and the full-size latency set, about an
+# hour on one core each
+test-heavy: test-heavy-gain test-heavy-latency
+
+test-heavy-gain: $(TB_LIST)
 	$(call sim_cocotb,heavy_gain,test_bba_gain,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
+
+test-heavy-latency: $(TB_LIST)
+	$(call sim_cocotb,heavy_latency,test_bba_latency,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
 
 clean:
 	rm -rf $(BUILD)
