@@ -11,9 +11,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added four more
 cases. One later change of the fixed-point definition, found by the tests, is
 entered the same way. Each finding below gives the failing case, its severity, the fix that
-is now part of the specification and the test that covers it. A test named
-as planned is not yet in the suite and is listed in the known issues of the
-README.
+is now part of the specification and the test that covers it.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -32,8 +30,8 @@ README.
      - The start rule is applied on every sample with a signed 32-bit
        difference, a job that cannot start on its sample is LATE, and
        timestamps are at most 2^31 - 1 samples ahead.
-     - ``test_bba_control.timestamp_inside_previous_dwell``; the counter
-       wrap is planned
+     - ``test_bba_control.timestamp_inside_previous_dwell``,
+       ``test_bba_jobctl`` (counter wrap)
    * - 2
      - An OVERRUN job left a buffer in WRITE and its map hold was never
        released, so every later job overran. Five jobs could need four
@@ -50,8 +48,8 @@ README.
      - wrong job aborted
      - Abort names a job tag, an abort that finds no abortable job sets
        ``ABORT_MISSED``, and an abort-all bit is provided.
-     - ``test_bba_abort`` (queued, running while the FFT drains, abort-all);
-       the sweep over the 24 cycles around a job boundary is planned
+     - ``test_bba_abort``, ``test_bba_jobctl`` (abort swept over the cycles
+       around a job boundary and around a head job's start)
    * - 4
      - A reset in the middle of a report leaves a fragment that a consumer
        outside the reset joins to the next report.
@@ -85,7 +83,8 @@ README.
      - lesser
      - Condition restated; the worst single-segment report comes within
        7,584 cycles.
-     - ``test_bba_stream.l32_then_l16_no_sample_lost``
+     - ``test_bba_stream.l32_then_l16_no_sample_lost``,
+       ``test_bba_jobctl``
    * - 9
      - A full input FIFO adds up to 72 cycles to the report latency.
      - lesser
@@ -114,7 +113,7 @@ README.
      - Writes to the slot registers and replica RAM of a slot in use are
        refused with ``pslverr_o``, and a submit checks the window start
        against the slot's lengths.
-     - ``test_bba_regs.submit_refusals``
+     - ``test_bba_regs.submit_refusals``, ``test_bba_regs2``
    * - 13
      - The asynchronous reset release was not synchronized, so flops could
        leave reset on different edges.

@@ -4,7 +4,7 @@
 
 COV_MAKEFILE   := $(firstword $(MAKEFILE_LIST))
 COV_DIR        := $(abspath $(BUILD))/coverage
-COV_TESTS      ?= regs jobs corners stream control abort false_alarm random
+COV_TESTS      ?= regs regs2 jobs corners stream control abort jobctl false_alarm random
 COV_JOBS       ?= $(JOBS)
 COV_SEED       ?= $(SEED)
 COV_MIN        ?= 90
