@@ -73,19 +73,26 @@ The test command is:
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
-synthesis tool's elaboration checks refusing latches, loops, undriven and
-multiply driven nets, on both builds) and `test` (the model's own checks, the
-FFT and detector-sweep unit testbenches, and eight top-level test modules on
-both builds, every run from a random initial state with assertions on). The
-testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
-installs them and runs `make ci`.
-
-Other targets:
+It runs these targets:
 
 | Target | What it runs |
 |---|---|
-| `make test-heavy` | peak-to-floor gain over 20 seeds and weak peaks at a zero carrier word, about 25 minutes |
+| `lint` | Verilator `-Wall` and slang on both builds, every waiver in `rtl/lint/verilator.vlt` with its reason |
+| `elab` | the synthesis tool's elaboration checks on both builds, refusing latches, loops, undriven and multiply driven nets |
+| `test` | the model's own checks, the FFT and detector-sweep unit testbenches, and ten top-level test modules on both builds, every run from a random initial state with assertions on |
+| `coverage` | the top-level modules under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt`) |
+| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`) |
+| `mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.csv`, each on its own copy against its test |
+
+The testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
+installs them, runs `make -j ci` and closes with the total of the cocotb
+tests. The test plan is `doc/verification.rst`.
+
+Targets outside CI:
+
+| Target | What it runs |
+|---|---|
+| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour |
 | `make synth` | synthesis of both builds for ASAP7 at the slow corner, about 3 minutes |
 | `make test-top-<module>`, `make test-stripped-<module>` | one top-level test module |
 
@@ -100,8 +107,10 @@ Each figure names the target that measured it.
 | latency of an L = 16 job right after an L = 32 job, M = 32 | `make test-top-stream` | 7,475 cycles |
 | cell powers and reports against the fixed-point model | `make test` | bit-exact in every job of every test |
 | detected peaks against the float model (budget 0.3 dB) | `make test` | within 0.3 dB in every job |
-| false-alarm rate at a programmed 10^-2, K = 1 | `make test-top-false_alarm` | 378 of 36,864 cells (1.03 x 10^-2) |
+| false-alarm rate at a programmed 10^-2, K = 1 (within 20%) | `make test-top-false_alarm` | 378 of 36,864 cells (1.03 x 10^-2) |
 | false-alarm rate at a programmed 10^-2, K = 4 | `make test-top-false_alarm` | 184 of 18,432 cells (0.998 x 10^-2) |
+| RTL line and branch coverage, default build (target 90%) | `make coverage` | 99.7% of lines, 96.5% of branches, 20 of 20 cover points |
+| formal properties | `make formal` | all three proved, see `doc/formal.rst` for depths |
 | synthesis, default build | `make synth` | 141,610 cells, 34,547 flops, 19 macros, worst slack +526.1 ps at 2,546 ps |
 | synthesis, stripped build | `make synth` | 133,430 cells, 32,825 flops, 19 macros, worst slack +477.4 ps |
 
@@ -114,10 +123,13 @@ bin from a zero carrier word within 0.3 dB of the float model.
 ## Known issues
 
 - Place and route (`make pnr`), equivalence of the routed netlist and a
-  gate-level run of the synthesized netlist are not built yet.
-- The full-size latency set (M = 511, K = 64) and the counter-wrap timestamp
-  are not in the suite yet.
-- The abort write swept over the 24 cycles around a job boundary is not in the
-  suite yet.
-- The formal proofs, the coverage target and the mutant run are not part of
-  CI yet.
+  gate-level run of the synthesized netlist are not built yet, so no layout
+  figure is given.
+- The full-size latency set runs only under `make test-heavy`. Its last run
+  measured 6,641 cycles at L = 16 and 13,169 at L = 32 for every M and K
+  tried, and 13,250 with a full input FIFO at the end of an L = 32 dwell.
+- The one-report proof covers the result FIFO at depths 5 and 8, not at its
+  real depth of 32, and the stream itself only to a depth of 22 cycles.
+- Coverage is measured on the default build only. Verilator 5.052 counts an
+  `if` or `case` arm that ends in `return` as never hit, so a few arms that
+  the tests do reach show as misses.
