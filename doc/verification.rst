@@ -261,8 +261,9 @@ Method
 
 ``make coverage`` builds the harness, the RTL with its bound checkers and the
 cover module once under Verilator, with line and user coverage and assertions
-on. It runs the eight default test modules (regs, jobs, corners, stream,
-control, abort, false_alarm and random) in parallel on that build, each from
+on. It runs the ten default test modules (regs, regs2, jobs, corners,
+stream, control, abort, jobctl, false_alarm and random) in parallel on that
+build, each from
 seed 1 with every register starting random, and merges their coverage data.
 The merged data is written as lcov info and read by
 ``dv/coverage/coverage_check.py``. The target fails when a run fails or leaves
@@ -285,15 +286,14 @@ Results
 -------
 
 The figures measured by ``make coverage`` on the default build are given
-below. The whole target took 335 seconds with four runs in parallel
-(``COV_JOBS=4``) on a shared 8-core machine, of which about 70 seconds were the
-build. Every test of the eight modules passed.
+below. The whole target took 173 seconds on a shared 8-core machine. Every
+test of the ten modules passed.
 
 ========================= ================ ================
 Measure                   Covered          Figure
 ========================= ================ ================
-Lines                     1,987 of 1,993   99.7%
-Branches                  966 of 1,002     96.4%
+Lines                     1,995 of 2,001   99.7%
+Branches                  969 of 1,004     96.5%
 Cover points              20 of 20         100%
 ========================= ================ ================
 
@@ -317,7 +317,7 @@ four groups:
 
 The mix and power clamps sit in function arms that Verilator does not count
 (section 6.4), so their inputs were also watched by a monitor in a separate run
-of the same eight modules, which never saw a value beyond either clamp.
+of the eight modules then in the suite, which never saw a value beyond either clamp.
 
 Not covered
 -----------
@@ -346,8 +346,6 @@ and ``bba_fft_delay.sv``, loop body         ``-j`` rotation, and one delay line
                                             the macro while a job fetched chips
 ``bba_window_preload.sv``, claim with swap  a window claim and swap in the same
                                             cycle did not occur
-``bba_job_records.sv``, stop at start       an abort meeting the start of its
-                                            job in the same cycle did not occur
 =========================================== ====================================
 
 A hit of a saturation line does not show that a valid point reached it,
