@@ -36,7 +36,7 @@ TABLE_HEADER = """\
 # kind: control or datapath. test: the make target that must fail on the copy.
 # waiver: "equivalent: why" for a row that eqy proves equivalent on every run,
 # otherwise the reason a surviving row is accepted (at most two such rows).
-# result: written by the last run (killed, equivalent, survived or timeout).
+# result: written by the last run (killed, equivalent, survived, timeout or error).
 """
 
 # =============================================================================

@@ -26,7 +26,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import draw_mutants  # noqa: E402
 
 ROOT = draw_mutants.ROOT
-COPIED = ("rtl", "dv", "tools", "syn", "scripts", "Makefile")
+# Every top-level entry but the build products and the history, so that the
+# Makefile finds each of its includes in the copy
+LEFT_OUT = ("build", ".git")
 WAIVERS_MAX = 2
 ROWS_MIN = 30
 
@@ -49,8 +51,10 @@ def make_copy(row, number: int, work: pathlib.Path) -> pathlib.Path:
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc", ".pytest_cache", "build")
-    for name in COPIED:
-        source = ROOT / name
+    for source in sorted(ROOT.iterdir()):
+        name = source.name
+        if name in LEFT_OUT:
+            continue
         if source.is_dir():
             shutil.copytree(source, copy / name, ignore=ignore)
         elif source.exists():
@@ -113,7 +117,8 @@ def prove_equivalent(row, copy: pathlib.Path, timeout: float):
 # One run
 # =============================================================================
 def run_folder_verdict(copy: pathlib.Path):
-    """Whether the test started, and the names of its failed cases."""
+    """Whether the simulator was called, whether the test started, and its failed cases."""
+    called = any((copy / "build" / "sim").glob("*/sim.log"))
     started = False
     failed = []
     for results in sorted((copy / "build" / "sim").glob("*/results.xml")):
@@ -127,12 +132,33 @@ def run_folder_verdict(copy: pathlib.Path):
     for log in sorted((copy / "build" / "sim").glob("*/sim.log")):
         if "cocotb.regression" in log.read_text(errors="replace"):
             started = True
-    return started, failed
+    return called, started, failed
+
+
+STRIPPED = ("-GSecondaryEnable=0", "-GDopplerRateEnable=0", "-GNeighborhoodEnable=0")
+
+
+def elaboration_error(copy: pathlib.Path):
+    """The first error of the lint reader on either build of the copy, or None."""
+    for extra in ((), STRIPPED):
+        result = subprocess.run(["slang", "--quiet", "--top", "bba_top", "-f", "rtl/bba_sim.f",
+                                 *extra], cwd=copy, capture_output=True, text=True)
+        if result.returncode != 0:
+            lines = [line for line in (result.stdout + result.stderr).splitlines()
+                     if "error" in line]
+            return lines[0] if lines else f"exit {result.returncode}"
+    return None
 
 
 def run_one(row, number: int, work: pathlib.Path, timeout: float):
     began = time.monotonic()
     copy = make_copy(row, number, work)
+
+    # A copy that is not legal SystemVerilog does not build, whatever the simulator takes
+    error = elaboration_error(copy)
+    if error:
+        return "no-build", error, time.monotonic() - began
+
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     log_path = work / f"{row['id']}.log"
@@ -148,15 +174,19 @@ def run_one(row, number: int, work: pathlib.Path, timeout: float):
             return "timeout", f"no verdict within {timeout:.0f} s", time.monotonic() - began
 
     seconds = time.monotonic() - began
-    started, failed = run_folder_verdict(copy)
+    called, started, failed = run_folder_verdict(copy)
     if code == 0:
         if row.get("waiver", "").strip().lower().startswith("equivalent"):
             proved, detail = prove_equivalent(row, copy, timeout)
             return ("equivalent" if proved else "survived"), detail, time.monotonic() - began
         return "survived", "test passed", seconds
+    if not called:
+        return "error", f"make stopped before the simulator, see {log_path}", seconds
     if not started:
         return "no-build", f"test never started, see {log_path}", seconds
+    # A killed copy needs no inspection, and its capture files are large
     detail = ", ".join(failed) if failed else "simulation ended with an error"
+    shutil.rmtree(copy, ignore_errors=True)
     return "killed", detail, seconds
 
 
@@ -186,6 +216,12 @@ def main() -> int:
                 and (not arguments.ids or row["id"] in arguments.ids)]
     if not selected:
         print("no mutant rows selected")
+        return 1
+
+    # A design that does not elaborate as it is would make every row a no-build
+    error = elaboration_error(ROOT)
+    if error:
+        print(f"the design itself does not elaborate: {error}")
         return 1
 
     outcomes = {}
@@ -257,6 +293,8 @@ def main() -> int:
             failures.append(f"{row['id']} survived {row['test']} without a waiver or proof")
         if result == "timeout":
             failures.append(f"{row['id']} gave no verdict in time")
+        if result == "error":
+            failures.append(f"{row['id']} could not run its test")
     if not arguments.units and not arguments.ids and len(kept) < ROWS_MIN:
         failures.append(f"the table holds {len(kept)} rows, fewer than {ROWS_MIN}: draw more")
     for failure in failures:
