@@ -24,7 +24,7 @@ include dv/mutants/mutants.mk
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -43,7 +43,7 @@ lint-stripped:
 # Tests
 # -----------------------------------------------------------------------------
 TB_LIST       := $(BUILD)/sim/bba_tb.f
-TOP_TESTS     := regs regs2 jobs corners stream control abort jobctl false_alarm random
+TOP_TESTS     := regs regs2 jobs corners stream control abort jobctl mutants false_alarm random
 SIM_BUILD_DIR := $(abspath $(BUILD))/sim
 
 .PHONY: test-unit test-top test-stripped test-heavy test-heavy-gain test-heavy-latency

@@ -79,7 +79,7 @@ It runs these targets:
 |---|---|
 | `lint` | Verilator `-Wall` and slang on both builds, every waiver in `rtl/lint/verilator.vlt` with its reason |
 | `elab` | the synthesis tool's elaboration checks on both builds, refusing latches, loops, undriven and multiply driven nets |
-| `test` | the model's own checks, the FFT and detector-sweep unit testbenches, and ten top-level test modules on both builds, every run from a random initial state with assertions on |
+| `test` | the model's own checks, the FFT and detector-sweep unit testbenches, and eleven top-level test modules on both builds, every run from a random initial state with assertions on |
 | `coverage` | the top-level modules under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt`) |
 | `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`) |
 | `mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.csv`, each on its own copy against its test |
