@@ -164,7 +164,7 @@ where stated.
 Register            Bits    Field             Description
 =================== ======= ================= =================================
 ``ID``              31:16   ``BLOCK``         0xBBA0
-``ID``              15:8    ``VERSION``       0x01
+``ID``              15:8    ``VERSION``       0x10, release 1.0 (major in 15:12, minor in 11:8)
 ``ID``              2       ``NEIGHBORHOOD``  neighborhood report built
 ``ID``              1       ``DOPPLER_RATE``  Doppler-rate aiding built
 ``ID``              0       ``SECONDARY``     secondary wipe-off built

@@ -45,7 +45,9 @@
 #define BBA_ID_BLOCK_VALUE                  0xBBA0u
 #define BBA_ID_VERSION_SHIFT                8u
 #define BBA_ID_VERSION_MASK                 0x0000FF00u
-#define BBA_ID_VERSION_VALUE                0x01u
+#define BBA_ID_VERSION_VALUE                0x10u
+#define BBA_ID_VERSION_MAJOR(v)             (((v) >> 4) & 0xFu)
+#define BBA_ID_VERSION_MINOR(v)             ((v) & 0xFu)
 #define BBA_ID_NEIGHBORHOOD                 (1u << 2)
 #define BBA_ID_DOPPLER_RATE                 (1u << 1)
 #define BBA_ID_SECONDARY                    (1u << 0)

@@ -101,7 +101,7 @@ package bba_pkg;
   localparam int unsigned ResultFifoDepth = 32;
   localparam logic [15:0] ReportStartCode = 16'hBBAC;
   localparam logic [15:0] BlockId = 16'hBBA0;
-  localparam logic [7:0] BlockVersion = 8'h01;
+  localparam logic [7:0] BlockVersion = 8'h10;  // release 1.0
 
   // ===========================================================================
   // APB

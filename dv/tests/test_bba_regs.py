@@ -32,7 +32,7 @@ async def identity_and_reset_values(dut):
 
     ident = await env.read_ok(regs.ID)
     board.expect(ident >> 16 == 0xBBA0, f"ID.BLOCK 0x{ident >> 16:04x}")
-    board.expect((ident >> 8) & 0xFF == 0x01, f"ID.VERSION 0x{(ident >> 8) & 0xFF:02x}")
+    board.expect((ident >> 8) & 0xFF == 0x10, f"ID.VERSION 0x{(ident >> 8) & 0xFF:02x}")
     built = int(dut.build_options.value)
     board.expect(ident & 0x7 == built, f"ID options 0x{ident & 7:x}, built 0x{built:x}")
     board.expect(ident & 0xF8 == 0, f"ID reserved bits 0x{ident & 0xF8:x}")
