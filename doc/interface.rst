@@ -71,8 +71,8 @@ Reset
 ``rst_ni`` asserts asynchronously and is released synchronously inside the
 block by a two-stage synchronizer, so every flop leaves reset on the same
 edge, two rising edges after ``rst_ni`` rises. While the internal reset is
-asserted, ``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o`` and ``irq_o`` are
-low, and samples are neither counted nor stored. The first APB access and the
+asserted, ``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``,
+``m_axis_tlast_o`` and ``irq_o`` are low, and samples are neither counted nor stored. The first APB access and the
 first sample are accepted in the cycle after the internal reset ends.
 
 A reset clears every register, the job queue, the job records, the result
@@ -372,7 +372,8 @@ Order and framing
 Every job yields exactly one report, with status DONE, ABORTED, LATE or
 OVERRUN, and reports leave in submission order. A report is written into the
 result FIFO only when it fits whole, and it leaves as consecutive beats with
-``m_axis_tlast_o`` on the last. The result FIFO holds 32 beats.
+``m_axis_tlast_o`` on the last. ``m_axis_tlast_o`` is low whenever
+``m_axis_tvalid_o`` is low. The result FIFO holds 32 beats.
 
 The first beat carries a start code, the beat count and a sequence number, so
 a consumer that was not reset with the block can drop a fragment cut by a

@@ -196,8 +196,9 @@ module bba_report_out
       .count_o    (fifo_count)
   );
 
+  // TLAST is gated with TVALID because the FIFO entries are not reset
   assign m_axis_tvalid_o = !fifo_empty;
-  assign m_axis_tlast_o  = fifo_pop_data[BeatWidth];
+  assign m_axis_tlast_o  = m_axis_tvalid_o && fifo_pop_data[BeatWidth];
   assign m_axis_tdata_o  = fifo_pop_data[BeatWidth-1:0];
   assign fifo_pop        = !fifo_empty && m_axis_tready_i;
 
