@@ -10,7 +10,8 @@ set clock_period 2546.0
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Jitter allowance only, since the clock tree is not yet built
+# Jitter allowance only. Skew is timed from the clock tree once layout
+# builds it.
 set_clock_uncertainty -setup 50.0 [get_clocks clk]
 set_clock_uncertainty -hold  10.0 [get_clocks clk]
 
@@ -49,8 +50,10 @@ set_false_path -from [get_ports rst_ni]
 # builds its tree. Before that, its recovery checks and its paths from the
 # synchronizer would report a wire that does not exist yet, so both are left
 # out. The synchronizer's own flop-to-flop hop has no logic and goes with
-# them. Layout steps that have built the reset tree set TIME_RESET_TREE=1 to
-# time it.
+# them. Layout takes both exceptions back with unset_path_exceptions at the
+# start of its clock tree step, so the reset tree is timed and repaired at
+# both corners from there to the final report. A timing run that reads this
+# file after layout sets TIME_RESET_TREE=1 instead.
 if {![info exists ::env(TIME_RESET_TREE)] || $::env(TIME_RESET_TREE) != 1} {
   set_false_path -to [all_registers -async_pins]
 
