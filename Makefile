@@ -16,6 +16,8 @@ STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 include tools/tools.mk
 include tools/sim.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/eq.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk

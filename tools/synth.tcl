@@ -81,7 +81,9 @@ set_thread_count $option(-threads)
 
 read_sdc $option(-sdc)
 
-synthesize -goal $option(-goal) -effort $option(-effort) -removed $out/removed.txt
+# Inner stages guide eqcheck and leave the netlist as it is
+synthesize -goal $option(-goal) -effort $option(-effort) -removed $out/removed.txt \
+  -stages $out/stages
 
 # =============================================================================
 # Results
