@@ -16,6 +16,7 @@ STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 include tools/tools.mk
 include tools/sim.mk
 include tools/synth.mk
+include tools/gl.mk
 include tools/pnr.mk
 include tools/eq.mk
 include dv/coverage/coverage.mk

@@ -29,10 +29,6 @@ layout_results    =  $(call layout_work,$(1))/results/$(LAYOUT_PLATFORM)/$(LAYOU
 
 pnr: pnr-default pnr-stripped
 
-# A netlist older than the RTL, the SDC or the synthesis script is made anew
-$(SYNTH_DIR)/%/netlist.v: $(RTL_F) $(LAYOUT_SDC) tools/synth.tcl $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
-	$(MAKE) synth-$*
-
 # The netlist and SDC go in as the flow's synthesis results, and -o keeps the
 # flow from making them again with its own synthesis.
 pnr-default pnr-stripped: pnr-%: $(SYNTH_DIR)/%/netlist.v

@@ -63,3 +63,10 @@ synth-default synth-stripped: synth-%:
 	  --unit-paths $(SYNTH_DIR)/$*/unit_paths.txt --units $(SYNTH_UNITS) \
 	  $(addprefix --macro ,$(SYNTH_MACROS)) --expect-macros $(SYNTH_MACRO_USE) \
 	  > $(SYNTH_DIR)/$*/summary.txt; status=$$?; cat $(SYNTH_DIR)/$*/summary.txt; exit $$status
+
+# A netlist older than the RTL, the SDC or this script is made anew, for the
+# layout and gate-level targets that read it
+SYNTH_SOURCES    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) $(SYNTH_SDC) tools/synth.tcl
+
+$(SYNTH_DIR)/%/netlist.v: $(SYNTH_SOURCES)
+	$(MAKE) --no-print-directory synth-$*
