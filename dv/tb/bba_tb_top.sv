@@ -34,7 +34,8 @@ module bba_tb_top
   initial cycle = '0;
   always @(posedge clk) cycle <= cycle + 64'd1;
 
-  // Build options as the test reads them, bit 0 secondary, 1 rate, 2 neighborhood
+  // Build options as the test reads them, bit 0 secondary, 1 rate, 2 neighborhood.
+  // A netlist is the default build, so the defaults hold for it too.
   logic [2:0] build_options;
   assign build_options = {NeighborhoodEnable, DopplerRateEnable, SecondaryEnable};
 
@@ -63,10 +64,14 @@ module bba_tb_top
 
   logic                    irq;
 
+  // BBA_NETLIST runs the synthesized netlist, which has no parameters and no
+  // internal check points
   bba_top #(
+`ifndef BBA_NETLIST
       .SecondaryEnable   (SecondaryEnable),
       .DopplerRateEnable (DopplerRateEnable),
       .NeighborhoodEnable(NeighborhoodEnable)
+`endif
   ) i_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -203,13 +208,34 @@ module bba_tb_top
   // decimal fields. The test names the files by plusargs, and a file without
   // one is not written. The test bumps capture_flush before it reads them, and
   // clears capture_enable to skip the check point files on long runs.
+  int          input_file;
+  int unsigned capture_flush;
+  logic        capture_enable;
+
+  initial begin
+    string input_path;
+    capture_flush = 0;
+    capture_enable = 1'b1;
+    input_file = 0;
+    if ($value$plusargs("bba_input_file=%s", input_path)) input_file = $fopen(input_path, "w");
+  end
+
+  // Samples as the DUT takes them
+  always @(posedge clk) begin
+    if (rst_n && sample_valid && input_file != 0) begin
+      $fwrite(input_file, "%0d %0d %0d\n", $signed(sample_i), $signed(sample_q), cycle);
+    end
+  end
+
+  always @(capture_flush) begin
+    if (input_file != 0) $fflush(input_file);
+  end
+
+`ifndef BBA_NETLIST
   power_cell_t power_check;
   final_cell_t final_check;
   int          power_file;
   int          final_file;
-  int          input_file;
-  int unsigned capture_flush;
-  logic        capture_enable;
   int unsigned power_count;
   int unsigned final_count;
 
@@ -219,17 +245,12 @@ module bba_tb_top
   initial begin
     string power_path;
     string final_path;
-    string input_path;
-    capture_flush = 0;
-    capture_enable = 1'b1;
     power_count = 0;
     final_count = 0;
-    power_file = 0;
-    final_file = 0;
-    input_file = 0;
+    power_file  = 0;
+    final_file  = 0;
     if ($value$plusargs("bba_power_file=%s", power_path)) power_file = $fopen(power_path, "w");
     if ($value$plusargs("bba_final_file=%s", final_path)) final_file = $fopen(final_path, "w");
-    if ($value$plusargs("bba_input_file=%s", input_path)) input_file = $fopen(input_path, "w");
   end
 
   always @(posedge clk) begin
@@ -248,18 +269,11 @@ module bba_tb_top
     end
   end
 
-  // Samples as the DUT takes them
-  always @(posedge clk) begin
-    if (rst_n && sample_valid && input_file != 0) begin
-      $fwrite(input_file, "%0d %0d %0d\n", $signed(sample_i), $signed(sample_q), cycle);
-    end
-  end
-
   always @(capture_flush) begin
     if (power_file != 0) $fflush(power_file);
     if (final_file != 0) $fflush(final_file);
-    if (input_file != 0) $fflush(input_file);
   end
+`endif
 
   // ===========================================================================
   // Port rules
@@ -306,6 +320,7 @@ module bba_tb_top
   assert property (@(posedge clk) in_reset |-> !irq)
   else $error("irq_o high in reset");
 
+`ifndef BBA_NETLIST
   // Check point values known when valid
   logic power_valid;
   logic final_valid;
@@ -318,5 +333,6 @@ module bba_tb_top
 
   assert property (@(posedge clk) disable iff (!rst_n) final_valid |-> !$isunknown(final_check))
   else $error("final check point unknown while valid");
+`endif
 
 endmodule
