@@ -33,12 +33,13 @@ gl_filelist = @test -f $(GL_CELL_DIR)/empty.v || \
 # One job through the netlist from an unknown start state, with the verdict
 # read from results.xml
 gl-test: $(GL_NETLIST)
-	$(call gl_filelist,test,dv/gl/bba_gl_tb_top.sv)
+	$(call gl_filelist,test,rtl/bba_pkg.sv dv/tb/bba_tb_top.sv)
 	@echo "gl-test: log in $(GL_DIR)/test/sim.log"
 	@start=$$(date +%s); \
-	{ $(call sim_env,$(GL_DIR)/test,test_bba_gl,bba_gl_tb_top,,$(GL_SEED)) \
-	  $(SIM_POPPY) sim -f $(GL_DIR)/test/files.f --top bba_gl_tb_top --seed $(GL_SEED) \
-	    --threads $(GL_THREADS) --timescale $(SIM_TIMESCALE) -nospecify -vpi $(SIM_VPI_LIB) \
+	{ $(call sim_env,$(GL_DIR)/test,test_bba_gl,bba_tb_top,,$(GL_SEED)) \
+	  $(SIM_POPPY) sim -f $(GL_DIR)/test/files.f --top bba_tb_top --seed $(GL_SEED) \
+	    --threads $(GL_THREADS) --timescale $(SIM_TIMESCALE) -nospecify -D BBA_NETLIST \
+	    -vpi $(SIM_VPI_LIB) \
 	    +bba_input_file=$(GL_DIR)/test/input_samples.txt \
 	    > $(GL_DIR)/test/sim.log 2>&1; echo $$? > $(GL_DIR)/test/sim.rc; }; \
 	echo "gl-test: $$(( $$(date +%s) - start )) s"; \
