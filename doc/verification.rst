@@ -41,6 +41,8 @@ Part                                 Function
 ``dv/tb/bba_regs.py``                register offsets and field encodings
 Bound checkers in ``rtl/*/*_sim.f``  concurrent assertions on handshakes,
                                      FIFOs, buffer ownership and job order
+``dv/gl/bba_gl_reset_tb.sv``         reset check of the synthesized netlist
+                                     from an unknown start state
 ==================================== ==========================================
 
 The harness asserts the port rules in every run. A beat held with TVALID high
@@ -355,3 +357,29 @@ valid point. The contribution clamp is counted as hit for this reason.
 The stripped build is tested by ``make test-stripped`` but its coverage is not
 measured, and ``test_bba_gain`` and the unit testbenches are not part of the
 coverage run.
+
+Gate-level runs
+===============
+
+``make gl`` runs the synthesized netlist of the default build in the
+simulator with the kit's cell models and no timing, every register starting
+unknown. It is not part of ``make ci``. Two checks are made.
+
+``gl-test`` runs ``bba_tb_top`` with ``BBA_NETLIST`` defined, which drops the
+parameters of ``bba_top`` and the internal check points, and the test module
+``test_bba_gl``. One job with M = 32, L = 16, K = 1, a 311-chip code and a
+window that wraps across the end of the code is run against a signal at
+hypothesis 200 and -3.4 bins. Every report beat is compared with the
+fixed-point model, the peak with the float model, and the report latency with
+the 14,000-cycle bound.
+
+``gl-reset`` runs ``bba_gl_reset_tb``. Reset is held for 8 cycles from time 0
+with the inputs idle. ``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``,
+``m_axis_tlast_o`` and ``irq_o`` must be known on every cycle from the first
+edge on and low while the internal reset is asserted. The ID register is read
+in the first cycle after the internal reset ends and must give the value of
+the default build. The outputs are then watched for 16,384 idle cycles, in
+which the stream and the interrupt must stay low.
+
+The routed netlists are not simulated. They are covered by the equivalence
+proofs of ``make eq``.
