@@ -73,9 +73,14 @@ module bba_ram_sp #(
     logic [WideWidth-1:0] macro_wdata;
     logic [WideWidth-1:0] macro_rdata;
 
+    assign rdata_o = macro_rdata[Width-1:0];
+
     // Unused write bits are tied to zero
-    assign macro_wdata = WideWidth'(wdata_i);
-    assign rdata_o     = macro_rdata[Width-1:0];
+    if (Width < WideWidth) begin : g_padded_wdata
+      assign macro_wdata = {{(WideWidth - Width) {1'b0}}, wdata_i};
+    end else begin : g_full_wdata
+      assign macro_wdata = wdata_i;
+    end
 
     fakeram7_256x256 u_macro (
         .clk    (clk_i),
