@@ -1,0 +1,1 @@
+rtl/trk/ingress/bba_trk_ingress.sv
