@@ -1,0 +1,1 @@
+rtl/trk/code/bba_trk_code_store.sv
