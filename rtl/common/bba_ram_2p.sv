@@ -59,11 +59,17 @@ module bba_ram_2p #(
     logic [TileAddrWidth-1:0] tile_waddr;
     logic [TileAddrWidth-1:0] tile_raddr;
 
+    assign read_data_o = padded_rdata[Width-1:0];
+
     // Unused write bits are tied to zero
-    assign padded_wdata = PaddedWidth'(write_data_i);
-    assign tile_waddr   = TileAddrWidth'(write_addr_i);
-    assign tile_raddr   = TileAddrWidth'(read_addr_i);
-    assign read_data_o  = padded_rdata[Width-1:0];
+    always_comb begin
+      padded_wdata              = '0;
+      tile_waddr                = '0;
+      tile_raddr                = '0;
+      padded_wdata[Width-1:0]   = write_data_i;
+      tile_waddr[AddrWidth-1:0] = write_addr_i;
+      tile_raddr[AddrWidth-1:0] = read_addr_i;
+    end
 
     for (genvar tile = 0; tile < TileCount; tile++) begin : g_tile
       if (TileDepth == 64) begin : g_narrow
@@ -98,9 +104,70 @@ module bba_ram_2p #(
       assign unused_rdata = ^padded_rdata[PaddedWidth-1:Width];
     end
 
-  end else begin : g_unsupported
+  end else begin : g_banks
 
-    $fatal(1, "bba_ram_2p: no flop array or macro for %0d x %0d", Depth, Width);
+    // =========================================================================
+    // Banks of 128-deep macros, selected by the upper address bits
+    // =========================================================================
+    localparam int unsigned BankDepth = 128;
+    localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+    localparam int unsigned BankCount = (Depth + BankDepth - 1) / BankDepth;
+    localparam int unsigned BankSelectWidth = AddrWidth - BankAddrWidth;
+
+    logic [    PaddedWidth-1:0] padded_wdata;
+    logic [    PaddedWidth-1:0] bank_rdata   [BankCount];
+    logic [BankSelectWidth-1:0] write_bank;
+    logic [BankSelectWidth-1:0] read_bank;
+    logic [BankSelectWidth-1:0] read_bank_q;
+    logic [  BankAddrWidth-1:0] bank_waddr;
+    logic [  BankAddrWidth-1:0] bank_raddr;
+    logic [      BankCount-1:0] bank_wen;
+    logic [      BankCount-1:0] bank_ren;
+
+    always_comb begin
+      padded_wdata            = '0;
+      padded_wdata[Width-1:0] = write_data_i;
+    end
+
+    assign write_bank = write_addr_i[AddrWidth-1:BankAddrWidth];
+    assign read_bank  = read_addr_i[AddrWidth-1:BankAddrWidth];
+    assign bank_waddr = write_addr_i[BankAddrWidth-1:0];
+    assign bank_raddr = read_addr_i[BankAddrWidth-1:0];
+
+    for (genvar bank = 0; bank < BankCount; bank++) begin : g_bank
+      assign bank_wen[bank] = write_en_i && (write_bank == BankSelectWidth'(bank));
+      assign bank_ren[bank] = read_en_i && (read_bank == BankSelectWidth'(bank));
+
+      for (genvar tile = 0; tile < TileCount; tile++) begin : g_tile
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (bank_wen[bank]),
+            .waddr_in (bank_waddr),
+            .wdata_in (padded_wdata[tile*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (bank_ren[bank]),
+            .raddr_in (bank_raddr),
+            .rdata_out(bank_rdata[bank][tile*TileWidth+:TileWidth])
+        );
+      end
+    end
+
+    // Bank of the last read, so the output holds like a single macro's
+    always_ff @(posedge clk_i) begin
+      if (read_en_i) begin
+        read_bank_q <= read_bank;
+      end
+    end
+
+    assign read_data_o = bank_rdata[read_bank_q][Width-1:0];
+
+    if (PaddedWidth > Width) begin : g_unused_bits
+      logic [BankCount-1:0] unused_rdata;
+      for (genvar bank = 0; bank < BankCount; bank++) begin : g_bank_unused
+        assign unused_rdata[bank] = ^bank_rdata[bank][PaddedWidth-1:Width];
+      end
+    end
 
   end
 
