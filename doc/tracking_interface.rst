@@ -139,7 +139,8 @@ Reads are never refused, except at unmapped offsets.
 
 Writes to read-only registers are ignored without an error. ``pstrb_i``
 selects the bytes written in every read-write register and in the code store
-window. Write-only command registers act on any write, whatever the strobes.
+window, and the bytes cleared in a W1C register. Write-only command
+registers act on any write, whatever the strobes.
 
 The lead of a timestamp T is the signed 32-bit difference T - C, where C is
 ``SAMPLE_COUNT`` in the cycle of the access phase, that is, the number of the
@@ -515,6 +516,8 @@ coefficients are, by index i: 0 K1p, 1 K2p, 2 K3p (PLL), 3 K1f, 4 K2f (FLL),
 m x 2^-h. The product of an error e with it, in integrator units, is:
 
 - term(e, m, h) = (e m) x 2^(32 - h) for h <= 32, else (e m) >> (h - 32).
+
+A shift below 16 is taken as 16.
 
 Normalization
 -------------
