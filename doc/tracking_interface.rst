@@ -226,7 +226,7 @@ Register                Bits    Field               Description
 ``AID_RATE``            23:0    ``RATE``            signed carrier rate word
 ``AID_CODE``            31:0    ``OFFSET``          signed code offset word
 ``AID_TIME``            31:0    ``TIME``            sample number of the commit
-``PROFILE_STAGE[i]``    21:16   ``SHIFT``           coefficient shift, 16 to 63 (reset 63)
+``PROFILE_STAGE[i]``    21:16   ``SHIFT``           coefficient shift, 0 to 63 (reset 63)
 ``PROFILE_STAGE[i]``    15:0    ``MANTISSA``        coefficient mantissa, unsigned
 ``PROFILE_COMMIT``      1:0     ``PROFILE``         profile that takes the staging
 ``PROFILE[p][i]``       21:0    as staging          coefficient i of profile p (shift reset 63)
@@ -516,8 +516,6 @@ coefficients are, by index i: 0 K1p, 1 K2p, 2 K3p (PLL), 3 K1f, 4 K2f (FLL),
 m x 2^-h. The product of an error e with it, in integrator units, is:
 
 - term(e, m, h) = (e m) x 2^(32 - h) for h <= 32, else (e m) >> (h - 32).
-
-A shift below 16 is taken as 16.
 
 Normalization
 -------------
