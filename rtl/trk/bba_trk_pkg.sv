@@ -69,7 +69,6 @@ package bba_trk_pkg;
   localparam int unsigned IntegratorWidth = 64;
   localparam int unsigned MantissaWidth = 16;
   localparam int unsigned CoeffShiftWidth = 6;
-  localparam int unsigned CoeffShiftMin = 16;
   localparam int unsigned CoeffCount = 7;
   localparam int unsigned ProfileCount = 4;
   localparam int unsigned ProfileWidth = 2;

@@ -1,0 +1,7 @@
+`verilator_config
+// =============================================================================
+// Lint waivers of the tracking bank, each with its reason
+// =============================================================================
+
+// The tracking bank reads only the mixer's widths from the acquisition package
+lint_off -rule UNUSEDPARAM -file "*/bba_pkg.sv"
