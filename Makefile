@@ -11,6 +11,9 @@ RTL_F       := rtl/bba_rtl.f
 SIM_F       := rtl/bba_sim.f
 STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 
+TRK_RTL_F   := rtl/trk/bba_trk_rtl.f
+TRK_SIM_F   := rtl/trk/bba_trk_sim.f
+
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -32,7 +35,7 @@ ci: lint elab test coverage formal mutants
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-default lint-stripped
+lint: lint-default lint-stripped lint-trk
 
 lint-default:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt -f $(SIM_F) --top-module bba_top
@@ -41,6 +44,10 @@ lint-default:
 lint-stripped:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt -f $(SIM_F) --top-module bba_top $(STRIPPED)
 	slang --quiet --top bba_top -f $(SIM_F) -Wextra $(STRIPPED)
+
+lint-trk:
+	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_trk.vlt -f $(TRK_SIM_F) --top-module bba_trk_top
+	slang --quiet --top bba_trk_top -f $(TRK_SIM_F) -Wextra
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -51,7 +58,7 @@ SIM_BUILD_DIR := $(abspath $(BUILD))/sim
 
 .PHONY: test-unit test-top test-stripped test-heavy test-heavy-gain test-heavy-latency
 
-test: model-test test-unit test-top test-stripped
+test: model-test test-unit test-top test-stripped test-trk
 
 model-test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
@@ -93,6 +100,27 @@ test-heavy-gain: $(TB_LIST)
 
 test-heavy-latency: $(TB_LIST)
 	$(call sim_cocotb,heavy_latency,test_bba_latency,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
+
+# -----------------------------------------------------------------------------
+# Tracking bank tests
+# -----------------------------------------------------------------------------
+TRK_TB_LIST   := $(BUILD)/sim/bba_trk_tb.f
+TRK_TESTS     :=
+
+.PHONY: test-trk test-trk-unit-loop
+
+test-trk: test-trk-unit-loop $(addprefix test-trk-,$(TRK_TESTS))
+
+$(TRK_TB_LIST): $(TRK_SIM_F) dv/trk_tb/tb.f
+	@mkdir -p $(@D) && printf -- '-f $(TRK_SIM_F)\n-f dv/trk_tb/tb.f\n' > $@
+
+test-trk-unit-loop: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_unit/loop
+test-trk-unit-loop:
+	$(call sim_cocotb,trk_unit_loop,test_trk_loop,bba_trk_loop_tb,dv/trk_unit/loop/loop_unit.f,$(SEED),bba_trk_loop)
+
+test-trk-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
+test-trk-%: $(TRK_TB_LIST)
+	$(call sim_cocotb,trk_$*,test_trk_$*,bba_trk_tb_top,$(TRK_TB_LIST),$(SEED),bba_trk_top)
 
 clean:
 	rm -rf $(BUILD)
