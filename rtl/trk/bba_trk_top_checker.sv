@@ -27,12 +27,17 @@ module bba_trk_top_checker
   // ===========================================================================
   // Outputs in reset
   // ===========================================================================
-  always_comb begin
-    if (!rst_ni) begin
-      a_quiet_in_reset :
-      assert (!pready_o && !pslverr_o && !m_axis_tvalid_o && !m_axis_tlast_o && !irq_o);
-    end
+  // Checked from the second edge of a reset, because a start state that
+  // begins in reset without an edge on rst_ni is cleared only by the first.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= !rst_ni;
   end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni && reset_seen_q |->
+      !pready_o && !pslverr_o && !m_axis_tvalid_o && !m_axis_tlast_o && !irq_o);
 
   // ===========================================================================
   // APB and stream handshakes

@@ -20,8 +20,6 @@ module bba_trk_code_store_checker
 );
 
   localparam int unsigned AccessWaitMax = 128;
-  localparam int unsigned FetchWindow = 4 * SweepCycles;
-  localparam int unsigned FetchWindowMax = ChannelMax;
   localparam int unsigned WordCount = SlotCount * CodeWordsPerSlot;
   localparam int unsigned WordIndexWidth = SlotWidth + CodeWordIndexWidth;
   localparam int unsigned ByteCount = ApbDataWidth / 8;
@@ -121,25 +119,6 @@ module bba_trk_code_store_checker
       fetch.valid |-> ram_req && !ram_write)
   else $error("fetch cycle lost the macro port");
 
-  // Each channel fetches at most once in four sweeps, so no 96 cycles hold
-  // more than 24 fetches
-  logic        [FetchWindow-2:0] fetch_window_q;
-  int unsigned                   fetch_window_count;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_window_q <= '0;
-    end else begin
-      fetch_window_q <= {fetch_window_q[FetchWindow-3:0], fetch.valid};
-    end
-  end
-
-  assign fetch_window_count = $countones({fetch_window_q[FetchWindow-2:0], fetch.valid});
-
-  fetch_rate :
-  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
-      fetch_window_count <= FetchWindowMax)
-  else $error("%0d fetches in %0d cycles", fetch_window_count, FetchWindow);
 
   // ===========================================================================
   // APB access

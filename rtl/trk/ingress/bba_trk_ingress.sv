@@ -34,7 +34,6 @@ module bba_trk_ingress
 
   logic          [SampleCountWidth-1:0] sample_count_q;
   logic                                 gap_pending_q;
-  logic                                 lost_q;
   logic                                 sample_taken;
   logic                                 sample_lost;
   input_sample_t                        port_sample;
@@ -71,14 +70,6 @@ module bba_trk_ingress
       gap_pending_q <= 1'b0;
     end else if (sample_valid_i) begin
       gap_pending_q <= sample_lost;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_q <= 1'b0;
-    end else begin
-      lost_q <= sample_lost;
     end
   end
 
@@ -152,6 +143,6 @@ module bba_trk_ingress
   // ===========================================================================
   assign ingress_channel_sweep_o = sweep_q;
   assign ingress_control_count_o = sample_count_q;
-  assign ingress_control_lost_o  = lost_q;
+  assign ingress_control_lost_o  = sample_lost;
 
 endmodule

@@ -58,7 +58,6 @@ module bba_trk_ingress_checker
   sweep_fields_t                        expected_q     [$];
   logic          [SampleCountWidth-1:0] count_q;
   logic                                 gap_q;
-  logic                                 lost_q;
   logic          [    ChannelWidth-1:0] slot_q;
   sweep_fields_t                        next_sweep_q;
   sweep_fields_t                        sweep_fields_q;
@@ -77,7 +76,6 @@ module bba_trk_ingress_checker
       expected_q.delete();
       count_q        <= '0;
       gap_q          <= 1'b0;
-      lost_q         <= 1'b0;
       slot_q         <= '0;
       next_sweep_q   <= '0;
       sweep_fields_q <= '0;
@@ -86,7 +84,6 @@ module bba_trk_ingress_checker
         count_q <= count_q + 1'b1;
         gap_q   <= arriving_lost;
       end
-      lost_q         <= arriving_lost;
       slot_q         <= (slot_q == SlotLast) ? '0 : slot_q + 1'b1;
       sweep_fields_q <= sweep_fields;
 
@@ -121,8 +118,8 @@ module bba_trk_ingress_checker
   else $error("FIFO full flag differs from the reference occupancy");
 
   lost_pulse :
-  assert property (@(posedge clk_i) disable iff (!checker_rst_n) ingress_control_lost_o == lost_q)
-  else $error("lost pulse does not follow the lost sample");
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) ingress_control_lost_o == arriving_lost)
+  else $error("lost pulse is not in the cycle of the lost sample");
 
   pop_only_at_sweep_start :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)

@@ -80,8 +80,16 @@ module bba_trk_record_checker
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) !m_axis_tvalid_o |-> !m_axis_tlast_o)
   else $error("TLAST high without TVALID");
 
+  // Checked from the second edge of a reset, because a start state that
+  // begins in reset without an edge on rst_ni is cleared only by the first.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= !rst_ni;
+  end
+
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid_o && !m_axis_tlast_o)
+  assert property (@(posedge clk_i) !rst_ni && reset_seen_q |-> !m_axis_tvalid_o && !m_axis_tlast_o)
   else $error("stream active in reset");
 
   // ===========================================================================
