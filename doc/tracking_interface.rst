@@ -582,9 +582,10 @@ the raw sums, and k = ``FILTER_SHIFT``:
 
 - ld = ld + ((pi^2 - pq^2 - ld) >> k)
 - lp = lp + ((pi^2 + pq^2 - lp) >> k)
-- lf = lf + ((|ef| x 2^8 - lf) >> k), only when the FLL is valid
+- lf = lf + ((|ef| x 2^8 - lf) >> k), only when the FLL is valid, except
+  that lf = |ef| x 2^8 when the FLL is valid and lf is 0
 - phase lock: ld x 256 > ``PHASE_FRACTION`` x lp
-- frequency lock: lf >> 8 < ``FREQ_LEVEL``
+- frequency lock: the FLL is valid and lf >> 8 < ``FREQ_LEVEL``
 - signal presence: lp > ``SIGNAL_LEVEL``
 
 Stage machine

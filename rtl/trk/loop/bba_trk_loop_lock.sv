@@ -168,13 +168,21 @@ module bba_trk_loop_lock
 
   always_ff @(posedge clk_i) begin
     if (step_at(active_i, step_i, StepFreqUpdate)) begin
-      lf_o <= fll_valid_i ? freq_next : lf_i;
+      // The first valid FLL of a run loads the filter, so that an empty
+      // filter never reads as frequency lock
+      if (!fll_valid_i) begin
+        lf_o <= lf_i;
+      end else if (lf_i == '0) begin
+        lf_o <= LockFreqWidth'(freq_error);
+      end else begin
+        lf_o <= freq_next;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (step_at(active_i, step_i, StepFreqLock)) begin
-      freq_lock_o <= lf_o[LockFreqWidth-1:8] < freq_level_i;
+      freq_lock_o <= fll_valid_i && (lf_o[LockFreqWidth-1:8] < freq_level_i);
     end
   end
 
