@@ -2,7 +2,7 @@
 # =============================================================================
 # synth_report.py : synthesis timing and area summary per unit
 # =============================================================================
-# Formats read: results as "name value" lines; layout estimate as "Module M: period P, ..." and "Path from PIN to PIN: ..., slack S" lines; cell usage as "count area cell" rows; endpoints as "Endpoint PIN, slack S, from PIN"; paths as blocks of "Endpoint PIN, slack S", "Startpoint PIN, ...", stage rows "... PIN -> PIN (CELL) NET" and "S slack (met|violated)".
+# Formats read: results as "name value" lines; layout estimate as "Module M: period P, ..." and "Path from PIN to PIN: ..., slack S" lines; cell usage as "count area cell" rows; endpoints as "Endpoint PIN, slack S, from PIN"; paths as blocks of "Endpoint PIN, slack S", "Startpoint PIN, ...", stage rows "... PIN -> PIN (CELL) NET" and "S slack (met|violated)"; netlist as instance rows "CELL NAME (", where flop and macro names start with their unit's instance.
 
 import argparse
 import re
@@ -34,6 +34,8 @@ PATH_PORT = re.compile(r"^\s*-?[\d.]+\s+-?[\d.]+\s+[v^]\s.*\s\S+ \(port\) \S+$")
 ESTIMATE_PERIOD = re.compile(r"^Module (\S+): period (-?[\d.]+),")
 ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): .*, slack (-?[\d.]+)$")
 PATH_SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((met|violated)\)$")
+NETLIST_CELL = re.compile(r"^\s+([A-Za-z_]\w*)\s+\\?(\S+)\s+\($")
+FLOP_CELL = re.compile(r"^DFF")
 
 
 class ReportError(Exception):
@@ -55,6 +57,8 @@ class Unit:
     worst: float = float("inf")
     failing: int = 0
     endpoints: int = 0
+    flops: int = 0
+    macros: int = 0
     path: TimedPath | None = None
 
 
@@ -214,6 +218,29 @@ def read_paths(path):
     return paths
 
 
+def read_netlist(path, units, macros, table):
+    cells = flops = macro_total = 0
+    for line in lines_of(path):
+        match = NETLIST_CELL.match(line)
+        if not match:
+            continue
+        kind, name = match.groups()
+        cells += 1
+        is_flop = bool(FLOP_CELL.match(kind))
+        is_macro = kind in macros
+        if not (is_flop or is_macro):
+            continue
+        head = name.split(".", 1)[0] if "." in name else ""
+        unit = table[head if head in units else "top"]
+        if is_flop:
+            flops += 1
+            unit.flops += 1
+        else:
+            macro_total += 1
+            unit.macros += 1
+    return cells, flops, macro_total
+
+
 # =============================================================================
 # Summary
 # =============================================================================
@@ -228,6 +255,7 @@ def main():
     parser.add_argument("--unit-paths", required=True)
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--macro", action="append", default=[])
+    parser.add_argument("--netlist", help="count flops and macros of each unit")
     parser.add_argument("--expect-macros", type=int)
     parser.add_argument("--top", type=int, default=10)
     args = parser.parse_args()
@@ -243,6 +271,8 @@ def main():
             if name is None:
                 raise ReportError(f"{args.unit_paths}: {worst.end} is in no unit")
             units[name].path = worst
+        if args.netlist:
+            counted = read_netlist(args.netlist, args.units, args.macro, units)
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -252,6 +282,11 @@ def main():
         return 1
     macros = {name: counts.get(name, 0) for name in args.macro}
     macro_total = sum(macros.values())
+    if args.netlist and counted != (total, int(results["registers"]), macro_total):
+        print(f"synth_report: netlist holds {counted[0]} cells, {counted[1]} flops and "
+              f"{counted[2]} macros, against {total}, {int(results['registers'])} and {macro_total}",
+              file=sys.stderr)
+        return 1
 
     # Totals
     print(f"Synthesis summary: {args.label}")
@@ -266,7 +301,8 @@ def main():
     print()
 
     # Units
-    print(f"  {'unit':<15} {'worst ps':>9} {'failing':>8} {'ends':>7} {'depth':>6}  worst path")
+    counts_head = f" {'flops':>7} {'macros':>6}" if args.netlist else ""
+    print(f"  {'unit':<15}{counts_head} {'worst ps':>9} {'failing':>8} {'ends':>7} {'depth':>6}  worst path")
     for name in args.units + ["ports", "top"]:
         unit = units[name]
         if unit.endpoints == 0:
@@ -276,7 +312,8 @@ def main():
             continue
         depth = f"{unit.path.depth:>6}" if unit.path else f"{'-':>6}"
         route = f"{unit.path.start} -> {unit.path.end}" if unit.path else "-"
-        print(f"  {name:<15} {unit.worst:>9.1f} {unit.failing:>8} {unit.endpoints:>7} {depth}  {route}")
+        unit_counts = f" {unit.flops:>7} {unit.macros:>6}" if args.netlist else ""
+        print(f"  {name:<15}{unit_counts} {unit.worst:>9.1f} {unit.failing:>8} {unit.endpoints:>7} {depth}  {route}")
     print()
 
     # Failing paths
