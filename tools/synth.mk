@@ -13,6 +13,7 @@ SYNTH_DIR        ?= $(BUILD)/synth
 SYNTH_PLATFORM   ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS    ?= 4
 SYNTH_EFFORT     ?= medium
+SYNTH_TCL        ?= tools/synth.tcl
 
 # The balanced goal gives back every picosecond that its layout estimate
 # allows, so every unit's slack ends near zero and the netlist's own timing
@@ -32,15 +33,25 @@ SYNTH_MACRO_USE  := 19
 SYNTH_PARAMS_default  :=
 SYNTH_PARAMS_stripped := SecondaryEnable=0 DopplerRateEnable=0 NeighborhoodEnable=0
 
+# Tracking channel bank, one build with the same constraints
+SYNTH_TRK_TOP       ?= bba_trk_top
+SYNTH_TRK_F         ?= rtl/trk/bba_trk_rtl.f
+SYNTH_TRK_UNITS     ?= u_ingress u_code_store u_channel u_correlator u_loop u_record u_control
+
+# Macros of the RAM wrappers: 1 code store, 7 dump queue, 2 record FIFO and
+# 6 loop state
+SYNTH_TRK_MACROS    := fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
+SYNTH_TRK_MACRO_USE ?= 16
+
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: synth synth-default synth-stripped
+.PHONY: synth synth-default synth-stripped synth-trk
 
-# Both builds take SYNTH_THREADS cores each, so they run one after the other
+# Every build takes SYNTH_THREADS cores, so they run one after the other
 .NOTPARALLEL: synth
 
-synth: synth-default synth-stripped
+synth: synth-default synth-stripped synth-trk
 
 synth-default synth-stripped: synth-%:
 	@test -d $(SYNTH_PLATFORM)/lib/NLDM || \
@@ -49,7 +60,7 @@ synth-default synth-stripped: synth-%:
 	mkdir -p $(SYNTH_DIR)/$*
 	@echo "synth-$*: log in $(SYNTH_DIR)/$*/synth.log"
 	@start=$$(date +%s); \
-	$(GATESYN) tools/synth.tcl -top $(SYNTH_TOP) -filelist $(RTL_F) -sdc $(SYNTH_SDC) \
+	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_TOP) -filelist $(RTL_F) -sdc $(SYNTH_SDC) \
 	  -out $(SYNTH_DIR)/$* -platform $(SYNTH_PLATFORM) \
 	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
 	  -units "$(SYNTH_UNITS)" $(addprefix -param ,$(SYNTH_PARAMS_$*)) \
@@ -64,9 +75,35 @@ synth-default synth-stripped: synth-%:
 	  $(addprefix --macro ,$(SYNTH_MACROS)) --expect-macros $(SYNTH_MACRO_USE) \
 	  > $(SYNTH_DIR)/$*/summary.txt; status=$$?; cat $(SYNTH_DIR)/$*/summary.txt; exit $$status
 
+synth-trk:
+	@test -d $(SYNTH_PLATFORM)/lib/NLDM || \
+	  { echo "synth: no ASAP7 platform at '$(SYNTH_PLATFORM)' (set FLOW_HOME)"; exit 1; }
+	rm -rf $(SYNTH_DIR)/trk
+	mkdir -p $(SYNTH_DIR)/trk
+	@echo "synth-trk: log in $(SYNTH_DIR)/trk/synth.log"
+	@start=$$(date +%s); \
+	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_TRK_TOP) -filelist $(SYNTH_TRK_F) -sdc $(SYNTH_SDC) \
+	  -out $(SYNTH_DIR)/trk -platform $(SYNTH_PLATFORM) \
+	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
+	  -units "$(SYNTH_TRK_UNITS)" $(addprefix -macro ,$(SYNTH_TRK_MACROS)) \
+	  > $(SYNTH_DIR)/trk/synth.log 2>&1; \
+	status=$$?; echo "synth-trk: $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/trk/synth.log; exit 1; fi
+	@$(PYTHON) syn/synth_report.py --label "$(SYNTH_TRK_TOP)" \
+	  --results $(SYNTH_DIR)/trk/results.txt --estimate $(SYNTH_DIR)/trk/estimate.txt \
+	  --cells $(SYNTH_DIR)/trk/cells.txt \
+	  --endpoints $(SYNTH_DIR)/trk/endpoints.txt --paths $(SYNTH_DIR)/trk/paths.txt \
+	  --unit-paths $(SYNTH_DIR)/trk/unit_paths.txt --units $(SYNTH_TRK_UNITS) \
+	  --netlist $(SYNTH_DIR)/trk/netlist.v \
+	  $(addprefix --macro ,$(SYNTH_TRK_MACROS)) --expect-macros $(SYNTH_TRK_MACRO_USE) \
+	  > $(SYNTH_DIR)/trk/summary.txt; status=$$?; cat $(SYNTH_DIR)/trk/summary.txt; exit $$status
+
 # A netlist older than the RTL, the SDC or this script is made anew, for the
 # layout and gate-level targets that read it
-SYNTH_SOURCES    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) $(SYNTH_SDC) tools/synth.tcl
+SYNTH_SOURCES    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) $(SYNTH_SDC) $(SYNTH_TCL)
 
 $(SYNTH_DIR)/%/netlist.v: $(SYNTH_SOURCES)
 	$(MAKE) --no-print-directory synth-$*
+
+# The tracking units sit one folder deeper than the pattern above reaches
+$(SYNTH_DIR)/trk/netlist.v: $(wildcard rtl/trk/*/*.sv rtl/trk/*/*.f)

@@ -5,11 +5,11 @@
 # =============================================================================
 # Arguments
 # =============================================================================
-# Words come in "-name value" pairs, and -param may repeat
-array set option {-threads 2 -param {} -paths 1000 -units {} -effort medium -goal balanced}
+# Words come in "-name value" pairs, and -param and -macro may repeat
+array set option {-threads 2 -param {} -macro {} -paths 1000 -units {} -effort medium -goal balanced}
 foreach {name value} $argv {
-  if {$name eq "-param"} {
-    lappend option(-param) $value
+  if {$name in {-param -macro}} {
+    lappend option($name) $value
   } else {
     set option($name) $value
   }
@@ -51,15 +51,24 @@ set cell_libs {}
 foreach group {AO INVBUF OA SEQ SIMPLE} {
   lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
-set macro_libs [list $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram_256x64.lib]
+# Macros named by -macro, or those of the acquisition engine
+set macros $option(-macro)
+if {$macros eq ""} {
+  set macros {fakeram7_256x256 fakeram_256x64}
+}
+set macro_libs {}
+foreach macro $macros {
+  lappend macro_libs $lib_dir/$macro.lib
+}
 foreach lib [concat $cell_libs $macro_libs] {
   read_liberty $lib
 }
 
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-read_lef $platform/lef/fakeram7_256x256.lef
-read_lef $platform/lef/fakeram_256x64.lef
+foreach macro $macros {
+  read_lef $platform/lef/$macro.lef
+}
 flow_source $platform/setRC.tcl
 
 # Cells that the platform's own flow leaves out
