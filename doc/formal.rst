@@ -26,26 +26,32 @@ pass. Each task stops after 300 s, which counts as a failure.
 Results
 =======
 
-The results below were measured in one run of ``make formal`` (6 minutes in
+The results below were measured in one run of ``make formal`` (3 minutes in
 all) on two cores of the build machine, with the design at full size unless
 the table says otherwise.
 
-=========== ========================== ========= ============== ======= ========= ========
+=========== ========================== ========= ============== ======= ========= =========
 Property    Harness                    Task      Engine         Result  Depth     Run time
-=========== ========================== ========= ============== ======= ========= ========
-Ownership   ``bba_formal_ownership``   prove     PDR            proved  unbounded 1 s
-One report  ``bba_formal_one_report``  records   k-induction    proved  unbounded 3 s
-One report  ``bba_formal_fifo_order``  fifo_odd  PDR, FIFO of 5 proved  unbounded 30 s
-One report  ``bba_formal_fifo_order``  fifo_even PDR, FIFO of 8 proved  unbounded 30 s
-One report  ``bba_formal_one_report``  reach     cover          reached 22 cycles 129 s
-One report  ``bba_formal_one_report``  stream    BMC            passed  22 cycles 153 s
-Start bound ``bba_formal_start_bound`` ready     PDR            proved  unbounded 7 s
-Start bound ``bba_formal_start_bound`` bound     k-induction    proved  unbounded 1 s
-=========== ========================== ========= ============== ======= ========= ========
+=========== ========================== ========= ============== ======= ========= =========
+Ownership   ``bba_formal_ownership``   prove     PDR            proved  unbounded 3 s
+One report  ``bba_formal_one_report``  records   k-induction    proved  unbounded 5 s
+One report  ``bba_formal_fifo_order``  fifo_odd  PDR, FIFO of 5 proved  unbounded 54 s
+One report  ``bba_formal_fifo_order``  fifo_even PDR, FIFO of 8 proved  unbounded 59 s
+One report  ``bba_formal_one_report``  reach     SMT cover      reached 22 cycles 32 s
+One report  ``bba_formal_one_report``  stream    bit-level BMC  passed  22 cycles 16 s
+Start bound ``bba_formal_start_bound`` ready     PDR            proved  unbounded 12 s
+Start bound ``bba_formal_start_bound`` bound     k-induction    proved  unbounded under 1 s
+=========== ========================== ========= ============== ======= ========= =========
 
 The k-induction tasks run to a depth of 2 with the invariants of the harness.
 Every harness also holds its reset low in the first cycle and leaves it free
 afterwards.
+
+The reach task maps the result FIFO to flops before it goes to the SMT solver,
+and the stream task runs the bit-level BMC of ABC. With the FIFO kept as an SMT
+array, the two tasks took 180 s and 187 s alone and ran past the 300 s limit on
+two cores shared with two busy processes. With the present engines they take
+58 s and 36 s under that load.
 
 Buffer ownership
 ================

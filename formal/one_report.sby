@@ -23,7 +23,11 @@ stream: depth 22
 timeout 300
 
 [engines]
-design: smtbmc yices
+# Reach maps the result FIFO to flops and stream runs the bit-level BMC.
+# With the FIFO as an SMT array, each took about three minutes.
+records: smtbmc yices
+reach: smtbmc --nomem yices
+stream: abc bmc3
 fifo: abc pdr
 
 [script]
