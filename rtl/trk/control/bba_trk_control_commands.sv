@@ -30,7 +30,6 @@ module bba_trk_control_commands
 );
 
   localparam logic [SampleCountWidth-1:0] LeadMin = MinLead;
-  localparam logic [SampleCountWidth-1:0] LeadWrap = {1'b1, {(SampleCountWidth - 1) {1'b0}}};
 
   // Decode fields of the other pages
   logic unused_decode;
@@ -76,10 +75,10 @@ module bba_trk_control_commands
   // ===========================================================================
   // Checks taken in the cycle before the access phase
   // ===========================================================================
-  // Register operands change only in access phases, so a check taken in the
-  // setup cycle holds in the access phase. The count can advance by one in
-  // between, so each lead test is kept for both cases. The reset values are
-  // the outcomes right after reset, with no slot programmed and all times zero.
+  // Register operands change only in access phases, so a check or a mux
+  // output taken in the setup cycle holds in the access phase. The leads use
+  // the count of the access phase itself. The reset values are the outcomes
+  // right after reset, with no slot programmed and all times zero.
   logic                        slot_programmed;
   logic                        start_window_legal;
   logic                        start_spacing_legal;
@@ -87,11 +86,7 @@ module bba_trk_control_commands
   logic [SampleCountWidth-1:0] aid_lead;
 
   logic                        start_legal_q;
-  logic                        start_lead_ok_q;
-  logic                        start_lead_late_ok_q;
-  logic                        aid_lead_ok_q;
-  logic                        aid_lead_late_ok_q;
-  logic                        count_lsb_q;
+  logic [SampleCountWidth-1:0] start_time_q;
 
   assign slot_programmed = select_slot.length >= ChipWidth'(CodeLengthMin)
                            && select_slot.length <= ChipWidth'(CodeLengthMax)
@@ -101,31 +96,22 @@ module bba_trk_control_commands
                               && SecLengthWidth'(select_cfg.sec_index) < select_slot.sec_length;
   assign start_spacing_legal = select_cfg.spacing <= SpacingMax;
 
-  assign start_lead = select_start_time - ingress_commands_count_i;
-  assign aid_lead = config_aid_time_i - ingress_commands_count_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_legal_q        <= 1'b0;
-      start_lead_ok_q      <= 1'b0;
-      start_lead_late_ok_q <= 1'b0;
-      aid_lead_ok_q        <= 1'b0;
-      aid_lead_late_ok_q   <= 1'b0;
-      count_lsb_q          <= 1'b0;
+      start_legal_q <= 1'b0;
+      start_time_q  <= '0;
     end else begin
-      start_legal_q        <= slot_programmed && start_window_legal && start_spacing_legal;
-      start_lead_ok_q      <= $signed(start_lead) >= $signed(LeadMin);
-      start_lead_late_ok_q <= $signed(start_lead) > $signed(LeadMin) || start_lead == LeadWrap;
-      aid_lead_ok_q        <= $signed(aid_lead) >= $signed(LeadMin);
-      aid_lead_late_ok_q   <= $signed(aid_lead) > $signed(LeadMin) || aid_lead == LeadWrap;
-      count_lsb_q          <= ingress_commands_count_i[0];
+      start_legal_q <= slot_programmed && start_window_legal && start_spacing_legal;
+      start_time_q  <= select_start_time;
     end
   end
+
+  assign start_lead = start_time_q - ingress_commands_count_i;
+  assign aid_lead   = config_aid_time_i - ingress_commands_count_i;
 
   // ===========================================================================
   // Command checks in the access phase
   // ===========================================================================
-  logic                        count_advanced;
   logic                        start_lead_ok;
   logic                        aid_lead_ok;
   logic                        command_start;
@@ -139,9 +125,8 @@ module bba_trk_control_commands
   logic                        channel_active;
   logic [SampleCountWidth-1:0] start_time_now;
 
-  assign count_advanced = ingress_commands_count_i[0] != count_lsb_q;
-  assign start_lead_ok = count_advanced ? start_lead_late_ok_q : start_lead_ok_q;
-  assign aid_lead_ok = count_advanced ? aid_lead_late_ok_q : aid_lead_ok_q;
+  assign start_lead_ok = $signed(start_lead) >= $signed(LeadMin);
+  assign aid_lead_ok = $signed(aid_lead) >= $signed(LeadMin);
 
   assign command_start = apb_wdata_i[CommandStart];
   assign command_timed = apb_wdata_i[CommandTimed];
@@ -165,7 +150,7 @@ module bba_trk_control_commands
   // ===========================================================================
   // Command issue
   // ===========================================================================
-  assign start_time_now = command_timed ? select_start_time : ingress_commands_count_i + LeadMin;
+  assign start_time_now = command_timed ? start_time_q : ingress_commands_count_i + LeadMin;
 
   always_comb begin
     commands_channel_command_o.valid       = apb_command_write_i && !commands_refused_o;

@@ -173,7 +173,7 @@ module bba_trk_loop_lock
       if (!fll_valid_i) begin
         lf_o <= lf_i;
       end else if (lf_i == '0) begin
-        lf_o <= LockFreqWidth'(freq_error);
+        lf_o <= freq_error;
       end else begin
         lf_o <= freq_next;
       end
