@@ -105,11 +105,11 @@ test-heavy-latency: $(TB_LIST)
 # Tracking bank tests
 # -----------------------------------------------------------------------------
 TRK_TB_LIST   := $(BUILD)/sim/bba_trk_tb.f
-TRK_TESTS     :=
+TRK_TESTS     := regs track many aid runtime lost corners stream reset random
 
-.PHONY: test-trk test-trk-unit-loop
+.PHONY: test-trk test-trk-unit-loop test-trk-regs-small
 
-test-trk: test-trk-unit-loop $(addprefix test-trk-,$(TRK_TESTS))
+test-trk: test-trk-unit-loop test-trk-regs-small $(addprefix test-trk-,$(TRK_TESTS))
 
 $(TRK_TB_LIST): $(TRK_SIM_F) dv/trk_tb/tb.f
 	@mkdir -p $(@D) && printf -- '-f $(TRK_SIM_F)\n-f dv/trk_tb/tb.f\n' > $@
@@ -117,6 +117,11 @@ $(TRK_TB_LIST): $(TRK_SIM_F) dv/trk_tb/tb.f
 test-trk-unit-loop: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_unit/loop
 test-trk-unit-loop:
 	$(call sim_cocotb,trk_unit_loop,test_trk_loop,bba_trk_loop_tb,dv/trk_unit/loop/loop_unit.f,$(SEED),bba_trk_loop)
+
+# Registers of a five-channel build, whose upper channel blocks are unmapped
+test-trk-regs-small: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
+test-trk-regs-small: $(TRK_TB_LIST)
+	$(call sim_cocotb,trk_regs_small,test_trk_regs,bba_trk_tb_top,$(TRK_TB_LIST),$(SEED),bba_trk_top,-GChannelCount=5)
 
 test-trk-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
 test-trk-%: $(TRK_TB_LIST)

@@ -187,6 +187,6 @@ module bba_trk_record_fifo
 
   assign m_axis_tvalid_o = head_valid_q;
   assign m_axis_tdata_o  = head_data_q;
-  assign m_axis_tlast_o  = head_last_q;
+  assign m_axis_tlast_o  = head_last_q && head_valid_q;
 
 endmodule

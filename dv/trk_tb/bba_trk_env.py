@@ -1,0 +1,190 @@
+# =============================================================================
+# bba_trk_env.py : access to the harness around bba_trk_top
+# =============================================================================
+
+from dataclasses import dataclass
+from typing import Optional
+
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+# Harness sizes, as in bba_trk_tb_top
+PLAYER_DEPTH = 65536
+READY_DEPTH = 256
+BEAT_DEPTH = 16384
+APB_DEPTH = 64
+CLOCK_PERIOD_NS = 2
+
+# Internal reset ends two edges after the release cycle
+RESET_SYNC_EDGES = 2
+
+
+class TestbenchError(AssertionError):
+    pass
+
+
+@dataclass
+class Access:
+    """One APB transfer, as requested and as completed."""
+
+    address: int
+    write: bool
+    data: int = 0
+    strobe: int = 0xF
+    setup_cycle: int = 0
+    read_data: int = 0
+    error: bool = False
+    done_cycle: int = 0
+    waits: int = 0
+    count: int = 0
+    expect_error: Optional[bool] = None
+    model: bool = True
+    check: Optional[str] = None
+
+
+@dataclass
+class Beat:
+    data: int
+    last: bool
+    cycle: int
+
+
+class TrkEnv:
+    """Reset, sample player, APB master and record sink of the harness."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.log = dut._log
+        self.clk = dut.clk
+        # A test may follow another in the same run, so start from the harness state
+        self.apb_loaded = int(dut.apb_count.value)
+        self.player_loaded = int(dut.player_position.value)
+        dut.player_count.value = self.player_loaded
+        self.beats_read = int(dut.sink_count.value)
+        self.pending_samples = []
+        self.set_ready_pattern(None)
+
+    # =========================================================================
+    # Time
+    # =========================================================================
+    def cycle(self) -> int:
+        """Cycle of the next edge."""
+        return int(self.dut.cycle.value)
+
+    async def wait_until(self, cycle: int):
+        """Return at a falling edge with the edge of cycle next, or at once if it is past."""
+        now = self.cycle()
+        if cycle > now + 2:
+            await Timer((cycle - now - 2) * CLOCK_PERIOD_NS, unit="ns")
+        while self.cycle() < cycle:
+            await FallingEdge(self.clk)
+
+    async def wait_cycles(self, count: int):
+        await self.wait_until(self.cycle() + count)
+
+    # =========================================================================
+    # Reset
+    # =========================================================================
+    def program_reset(self, assert_cycle: int, release_cycle: int) -> int:
+        """Reset from assert_cycle; returns the first cycle out of reset."""
+        if release_cycle <= assert_cycle:
+            raise TestbenchError("reset released before it asserts")
+        self.dut.reset_assert_cycle.value = assert_cycle
+        self.dut.reset_release_cycle.value = release_cycle
+        return release_cycle + RESET_SYNC_EDGES
+
+    def in_reset(self) -> bool:
+        """The harness's view of the internal reset, unknown only at time 0."""
+        value = self.dut.in_reset.value
+        return not value.is_resolvable or bool(int(value))
+
+    def program_release(self, release_cycle: int) -> int:
+        self.dut.reset_release_cycle.value = release_cycle
+        return release_cycle + RESET_SYNC_EDGES
+
+    # =========================================================================
+    # Sample player
+    # =========================================================================
+    def queue_samples(self, cycles, i_values, q_values):
+        """Queue samples for the player, each on the port in its own cycle."""
+        for cycle, i, q in zip(cycles, i_values, q_values):
+            self.pending_samples.append((int(cycle) << 8) | ((int(i) & 0xF) << 4) | (int(q) & 0xF))
+        self.refill()
+
+    def refill(self):
+        """Move queued samples into the player ring while it has room."""
+        position = int(self.dut.player_position.value)
+        room = PLAYER_DEPTH - (self.player_loaded - position)
+        count = min(room, len(self.pending_samples))
+        if count <= 0:
+            return
+        memory = self.dut.player_data
+        for index in range(count):
+            memory[(self.player_loaded + index) % PLAYER_DEPTH].value = self.pending_samples[index]
+        del self.pending_samples[:count]
+        self.player_loaded += count
+        self.dut.player_count.value = self.player_loaded
+
+    def samples_queued(self) -> int:
+        return len(self.pending_samples) + self.player_loaded - int(self.dut.player_position.value)
+
+    def late_samples(self) -> int:
+        return int(self.dut.player_late.value)
+
+    # =========================================================================
+    # APB master
+    # =========================================================================
+    async def transfer(self, accesses, timeout: int = 4000):
+        """Run accesses back to back, each not before its setup cycle."""
+        if len(accesses) > APB_DEPTH:
+            raise TestbenchError("too many accesses in one burst")
+        dut = self.dut
+        for offset, access in enumerate(accesses):
+            slot = (self.apb_loaded + offset) % APB_DEPTH
+            dut.apb_addr[slot].value = access.address
+            dut.apb_wdata[slot].value = access.data & 0xFFFFFFFF
+            dut.apb_strb[slot].value = access.strobe & 0xF
+            dut.apb_write[slot].value = int(access.write)
+            dut.apb_setup_cycle[slot].value = access.setup_cycle
+        first = self.apb_loaded
+        self.apb_loaded += len(accesses)
+        dut.apb_count.value = self.apb_loaded
+        latest = max([access.setup_cycle for access in accesses] + [self.cycle()])
+        deadline = latest + timeout
+        while int(dut.apb_done.value) < self.apb_loaded:
+            if self.cycle() > deadline:
+                raise TestbenchError(f"APB transfer to 0x{accesses[0].address:04x} did not "
+                                     f"complete in {timeout} cycles")
+            await RisingEdge(self.clk)
+        for offset, access in enumerate(accesses):
+            slot = (first + offset) % APB_DEPTH
+            access.read_data = int(dut.apb_rdata[slot].value)
+            access.error = bool(int(dut.apb_error[slot].value))
+            access.done_cycle = int(dut.apb_done_cycle[slot].value)
+            access.waits = int(dut.apb_waits[slot].value)
+        await FallingEdge(self.clk)
+        return accesses
+
+    # =========================================================================
+    # Record sink
+    # =========================================================================
+    def set_ready_pattern(self, pattern=None):
+        pattern = list(pattern or [])
+        if len(pattern) > READY_DEPTH:
+            raise TestbenchError("ready pattern too long")
+        for index, bit in enumerate(pattern):
+            self.dut.sink_ready_pattern[index].value = int(bool(bit))
+        self.dut.sink_ready_length.value = len(pattern)
+
+    def read_beats(self):
+        """Beats taken since the last call."""
+        taken = int(self.dut.sink_count.value)
+        if taken - self.beats_read > BEAT_DEPTH:
+            raise TestbenchError("record sink overran")
+        beats = []
+        for index in range(self.beats_read, taken):
+            slot = index % BEAT_DEPTH
+            beats.append(Beat(int(self.dut.sink_data[slot].value),
+                              bool(int(self.dut.sink_last[slot].value)),
+                              int(self.dut.sink_cycle[slot].value)))
+        self.beats_read = taken
+        return beats

@@ -1,0 +1,1 @@
+dv/trk_tb/bba_trk_tb_top.sv
