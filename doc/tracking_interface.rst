@@ -142,9 +142,12 @@ selects the bytes written in every read-write register and in the code store
 window, and the bytes cleared in a W1C register. Write-only command
 registers act on any write, whatever the strobes.
 
-The lead of a timestamp T is the signed 32-bit difference T - C, where C is
+The lead of a timestamp T is the difference T - C modulo 2^32, where C is
 ``SAMPLE_COUNT`` in the cycle of the access phase, that is, the number of the
-next sample to arrive.
+next sample to arrive. A legal lead lies between 8 and 2^31 - 8. The upper
+limit keeps the signed difference of T from every sample still in the input
+FIFO or the sweep negative, so a timestamp far ahead can never match a sample
+that arrived before it was written.
 
 Register map
 ------------
@@ -351,7 +354,7 @@ where C is the sample count of the access phase. The start is refused when:
 - ``CHIP`` is not below the slot's ``LENGTH``, or ``SEC_INDEX`` is not below
   its ``SEC_LENGTH``;
 - ``HALF`` exceeds 2^31;
-- with ``TIMED``, the lead of T is below 8 or negative.
+- with ``TIMED``, the lead of T is below 8 or above 2^31 - 8.
 
 A start increments the channel's generation, latches the run-time fields
 and loads the chips. The channel runs from the first sample it
@@ -395,7 +398,7 @@ Aiding commit
 
 A write of ``CH_COMMAND`` with ``AID`` commits the aiding staging to the
 channel. The commit is refused when the channel is not PENDING or RUNNING, or
-when the lead of ``AID_TIME`` is below 8 or negative. The channel applies the
+when the lead of ``AID_TIME`` is below 8 or above 2^31 - 8. The channel applies the
 commit on the first sample it processes whose number n satisfies
 n - ``AID_TIME`` >= 0. It then replaces its carrier base word with
 ``AID_CARRIER``, clearing the ramp's fraction, its rate with ``AID_RATE`` and

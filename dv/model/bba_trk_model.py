@@ -720,6 +720,11 @@ def _lead(time: int, count: int) -> int:
     return to_signed(time - count, 32)
 
 
+def _lead_legal(time: int, count: int) -> bool:
+    """A timestamp's lead on the count lies between 8 and 2^31 - 8."""
+    return START_LEAD <= (time - count) % (1 << 32) <= (1 << 31) - START_LEAD
+
+
 def _accumulate(start, values: np.ndarray):
     """Saturating running sums of the rows of values: (end values, clipped per row)."""
     sums = np.cumsum(values, axis=1)
@@ -1178,7 +1183,7 @@ class TrkModel:
         if cfg.chip >= slot.length or cfg.sec_index >= slot.sec_length or cfg.spacing > HALF_MAX:
             return True
         time = cfg.start_time if timed else (count + START_LEAD) & WORD_MASK
-        if timed and _lead(time, count) < START_LEAD:
+        if timed and not _lead_legal(time, count):
             return True
 
         ch.cfg, ch.slot = cfg, slot
@@ -1208,7 +1213,7 @@ class TrkModel:
 
     def _aid(self, ch: _Channel, count: int) -> bool:
         time = self.globals[REG_AID_TIME]
-        if ch.state not in (PENDING, RUNNING) or _lead(time, count) < START_LEAD:
+        if ch.state not in (PENDING, RUNNING) or not _lead_legal(time, count):
             return True
         ch.aid = (time, to_signed(self.globals[REG_AID_CARRIER], 32),
                   to_signed(self.globals[REG_AID_RATE], 24), to_signed(self.globals[REG_AID_CODE], 32))

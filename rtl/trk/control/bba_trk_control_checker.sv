@@ -188,14 +188,11 @@ module bba_trk_control_checker
   else $error("control: stop or aiding commit of a channel that is not PENDING or RUNNING");
 
   property timed_command_lead_p;
-    @(posedge clk_i) disable iff (!rst_ni) command.valid && command.kind != CmdStop |-> $signed(
-        command_lead
-    ) >= $signed(
-        MinLead
-    );
+    @(posedge clk_i) disable iff (!rst_ni) command.valid && command.kind != CmdStop |->
+        command_lead >= MinLead && command_lead <= (1 << (SampleCountWidth - 1)) - MinLead;
   endproperty
   assert property (timed_command_lead_p)
-  else $error("control: start or aiding commit with a lead below the minimum");
+  else $error("control: start or aiding commit with a lead outside its window");
 
   property untimed_start_time_p;
     @(posedge clk_i) disable iff (!rst_ni)

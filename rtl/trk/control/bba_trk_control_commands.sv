@@ -30,6 +30,7 @@ module bba_trk_control_commands
 );
 
   localparam logic [SampleCountWidth-1:0] LeadMin = MinLead;
+  localparam logic [SampleCountWidth-1:0] LeadMax = (1 << (SampleCountWidth - 1)) - MinLead;
 
   // Decode fields of the other pages
   logic unused_decode;
@@ -125,8 +126,8 @@ module bba_trk_control_commands
   logic                        channel_active;
   logic [SampleCountWidth-1:0] start_time_now;
 
-  assign start_lead_ok = $signed(start_lead) >= $signed(LeadMin);
-  assign aid_lead_ok = $signed(aid_lead) >= $signed(LeadMin);
+  assign start_lead_ok = start_lead >= LeadMin && start_lead <= LeadMax;
+  assign aid_lead_ok = aid_lead >= LeadMin && aid_lead <= LeadMax;
 
   assign command_start = apb_wdata_i[CommandStart];
   assign command_timed = apb_wdata_i[CommandTimed];
