@@ -21,14 +21,17 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+TRK_TABLE = ROOT / "dv" / "mutants" / "trk_mutants.csv"
 
 UNITS = ("ingress", "code", "corner", "fft", "detector", "sequencer", "common")
+TRK_UNITS = ("trk/ingress", "trk/code", "trk/channel", "trk/corr", "trk/loop", "trk/record",
+             "trk/control")
 
 COLUMNS = ("id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver",
            "result")
 
 TABLE_HEADER = """\
-# Mutant table of Brownbul-ACQ.
+# Mutant table of Brownbul-ACQ{block}.
 # Every row is a deliberate test bug: a one-line fault that scripts/run_mutants.py
 # applies to a copy of the repository under build/mutants/. No row is ever part
 # of the design. Rows are drawn by scripts/draw_mutants.py and only appended.
@@ -252,6 +255,8 @@ def test_for(unit: str, path: pathlib.Path, text: str, stripped: bool = False) -
 def default_test(unit: str, path: pathlib.Path, text: str) -> str:
     name = path.stem
     words = text.lower()
+    if unit.startswith("trk/"):
+        return tracking_test(unit, words)
     if unit == "fft":
         return "test-unit-fft"
     if name in ("bba_nc_map", "bba_detector_scan", "bba_detector_sweep", "bba_detector_report"):
@@ -271,6 +276,28 @@ def default_test(unit: str, path: pathlib.Path, text: str) -> str:
     if re.search(r"token|hold", words):
         return "test-top-stream"
     return "test-top-jobs"
+
+
+def tracking_test(unit: str, words: str) -> str:
+    if unit == "trk/loop":
+        return "test-trk-unit-loop"
+    if unit == "trk/control":
+        return "test-trk-regs"
+    if unit == "trk/record":
+        return "test-trk-stream"
+    if unit == "trk/ingress":
+        return "test-trk-lost"
+    if unit == "trk/code":
+        return "test-trk-regs" if re.search(r"access|write|strb|merge", words) else "test-trk-many"
+    if re.search(r"stop", words):
+        return "test-trk-many"
+    if re.search(r"aid", words):
+        return "test-trk-aid"
+    if re.search(r"gap|lost", words):
+        return "test-trk-lost"
+    if re.search(r"remainder|latch|run_cfg|divisor", words):
+        return "test-trk-runtime"
+    return "test-trk-track"
 
 
 # =============================================================================
@@ -294,8 +321,8 @@ def shuf(items, count: int, source: pathlib.Path):
     return result.stdout.splitlines()
 
 
-def rtl_files():
-    for unit in UNITS:
+def rtl_files(units=UNITS):
+    for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             name = path.name
             if name.endswith(("_checker.sv", "_bind.sv", "_pkg.sv")):
@@ -328,7 +355,8 @@ def write_table(path: pathlib.Path, rows, draws) -> None:
         writer.writerow({column: row.get(column, "") for column in COLUMNS})
     path.parent.mkdir(parents=True, exist_ok=True)
     log = "".join(f"{line}\n" for line in draws)
-    path.write_text(TABLE_HEADER + log + buffer.getvalue())
+    block = " tracking bank" if path.name.startswith("trk_") else ""
+    path.write_text(TABLE_HEADER.format(block=block) + log + buffer.getvalue())
 
 
 def main() -> int:
@@ -336,8 +364,12 @@ def main() -> int:
     parser.add_argument("--seed", required=True, help="seed of this draw")
     parser.add_argument("--control", type=int, default=15, help="control lines to draw")
     parser.add_argument("--datapath", type=int, default=15, help="datapath lines to draw")
-    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--block", choices=("acq", "trk"), default="acq",
+                        help="the acquisition engine or the tracking bank")
+    parser.add_argument("--table", type=pathlib.Path)
     arguments = parser.parse_args()
+    if arguments.table is None:
+        arguments.table = TRK_TABLE if arguments.block == "trk" else TABLE
 
     rows = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in rows}
@@ -345,7 +377,7 @@ def main() -> int:
 
     pools = {"control": [], "datapath": []}
     sources = {}
-    for unit, path in rtl_files():
+    for unit, path in rtl_files(TRK_UNITS if arguments.block == "trk" else UNITS):
         relative = path.relative_to(ROOT).as_posix()
         lines = path.read_text().splitlines()
         sources[relative] = (unit, path, lines)

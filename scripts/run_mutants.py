@@ -76,8 +76,12 @@ def make_copy(row, number: int, work: pathlib.Path) -> pathlib.Path:
 def design_files(base: pathlib.Path, unit: str):
     """Packages first, then the synthesizable files of the unit, common and models."""
     files = [base / "rtl" / "bba_pkg.sv"]
+    folders = (unit, "common", "models")
+    if unit.startswith("trk/"):
+        files.append(base / "rtl" / "trk" / "bba_trk_pkg.sv")
+        folders += ("ingress",) if unit == "trk/channel" else ()
     files += sorted((base / "rtl" / unit).glob("*_pkg.sv"))
-    for folder in dict.fromkeys((unit, "common", "models")):
+    for folder in dict.fromkeys(folders):
         files += [path for path in sorted((base / "rtl" / folder).glob("*.sv"))
                   if not path.name.endswith(("_checker.sv", "_bind.sv", "_pkg.sv"))]
     return files
@@ -138,11 +142,17 @@ def run_folder_verdict(copy: pathlib.Path):
 STRIPPED = ("-GSecondaryEnable=0", "-GDopplerRateEnable=0", "-GNeighborhoodEnable=0")
 
 
-def elaboration_error(copy: pathlib.Path):
-    """The first error of the lint reader on either build of the copy, or None."""
-    for extra in ((), STRIPPED):
-        result = subprocess.run(["slang", "--quiet", "--top", "bba_top", "-f", "rtl/bba_sim.f",
-                                 *extra], cwd=copy, capture_output=True, text=True)
+BUILDS = {
+    "acq": (("bba_top", "rtl/bba_sim.f", ()), ("bba_top", "rtl/bba_sim.f", STRIPPED)),
+    "trk": (("bba_trk_top", "rtl/trk/bba_trk_sim.f", ()),),
+}
+
+
+def elaboration_error(copy: pathlib.Path, block: str = "acq"):
+    """The first error of the lint reader on every build of the copy, or None."""
+    for top, file_list, extra in BUILDS[block]:
+        result = subprocess.run(["slang", "--quiet", "--top", top, "-f", file_list, *extra],
+                                cwd=copy, capture_output=True, text=True)
         if result.returncode != 0:
             lines = [line for line in (result.stdout + result.stderr).splitlines()
                      if "error" in line]
@@ -150,12 +160,16 @@ def elaboration_error(copy: pathlib.Path):
     return None
 
 
+def block_of(row) -> str:
+    return "trk" if row["unit"].startswith("trk/") else "acq"
+
+
 def run_one(row, number: int, work: pathlib.Path, timeout: float):
     began = time.monotonic()
     copy = make_copy(row, number, work)
 
     # A copy that is not legal SystemVerilog does not build, whatever the simulator takes
-    error = elaboration_error(copy)
+    error = elaboration_error(copy, block_of(row))
     if error:
         return "no-build", error, time.monotonic() - began
 
@@ -219,7 +233,8 @@ def main() -> int:
         return 1
 
     # A design that does not elaborate as it is would make every row a no-build
-    error = elaboration_error(ROOT)
+    error = next(filter(None, (elaboration_error(ROOT, block)
+                               for block in sorted({block_of(row) for row in selected}))), None)
     if error:
         print(f"the design itself does not elaborate: {error}")
         return 1
