@@ -1,0 +1,29 @@
+# =============================================================================
+# trk_formal.mk : SymbiYosys proofs of the tracking channel bank
+# =============================================================================
+
+SBY              ?= sby
+TRK_FORMAL_BUILD := $(abspath $(BUILD))/formal_trk
+
+# Each task runs from formal/, where the .sby files name their sources
+TRK_FORMAL_RUN = cd formal && TMPDIR=/tmp $(SBY) -f -d $(TRK_FORMAL_BUILD)/$(basename $(1))_$(2) $(1) $(2)
+
+.PHONY: formal-trk formal-trk-ci formal-trk-samples formal-trk-records formal-trk-outcome \
+        formal-trk-latency
+
+formal-trk: formal-trk-ci formal-trk-latency
+
+# The latency proof does not finish (see the known issues), so CI runs the rest
+formal-trk-ci: formal-trk-samples formal-trk-records formal-trk-outcome
+
+formal-trk-samples:
+	$(call TRK_FORMAL_RUN,trk_samples.sby,bmc)
+
+formal-trk-records:
+	$(call TRK_FORMAL_RUN,trk_records.sby,order)
+
+formal-trk-outcome:
+	$(call TRK_FORMAL_RUN,trk_records.sby,outcome)
+
+formal-trk-latency:
+	$(call TRK_FORMAL_RUN,trk_records.sby,latency)
