@@ -24,6 +24,7 @@ include tools/pnr.mk
 include tools/eq.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include formal/trk_formal.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all ci lint lint-default lint-stripped elab test model-test clean

@@ -10,7 +10,7 @@ FORMAL_RUN = cd formal && $(SBY) -f -d $(FORMAL_BUILD)/$(basename $(1))_$(2) $(1
 
 .PHONY: formal formal-ownership formal-one-report formal-start-bound
 
-formal: formal-ownership formal-one-report formal-start-bound
+formal: formal-ownership formal-one-report formal-start-bound formal-trk-ci
 
 formal-ownership:
 	$(call FORMAL_RUN,ownership.sby,prove)

@@ -3,6 +3,7 @@
 # =============================================================================
 
 MUTANT_TABLE   ?= dv/mutants/mutants.csv
+MUTANT_TRK     ?= dv/mutants/trk_mutants.csv
 MUTANT_SEED    ?= 1
 MUTANT_WORK    ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS    ?= $(JOBS)
@@ -10,14 +11,24 @@ MUTANT_TIMEOUT ?= 900
 MUTANT_UNITS   ?=
 MUTANT_IDS     ?=
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-acq mutants-trk mutants-draw mutants-draw-trk
+
+mutants: mutants-acq mutants-trk
 
 # Every row of the table on its own copy, then the survivor check
-mutants:
+mutants-acq:
 	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
-# New rows appended to the table; a later draw needs a seed not used before
+mutants-trk:
+	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TRK) --work $(MUTANT_WORK)/trk \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# New rows appended to a table; a later draw needs a seed not used before
 mutants-draw:
 	$(PYTHON) scripts/draw_mutants.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED)
+
+mutants-draw-trk:
+	$(PYTHON) scripts/draw_mutants.py --block trk --table $(MUTANT_TRK) --seed $(MUTANT_SEED)

@@ -12,3 +12,5 @@ rtl/models/fakeregfile_128x64.sv
 -f rtl/trk/control/control_sim.f
 rtl/trk/bba_trk_top_checker.sv
 rtl/trk/bba_trk_top_bind.sv
+formal/bba_trk_formal_sva.sv
+formal/bba_trk_formal_sva_bind.sv
