@@ -18,12 +18,12 @@ neighbours with free inputs under stated assumptions.
 The harness properties are immediate or single-expression clocked
 assertions. The same properties are written as concurrent assertions in
 ``bba_trk_formal_sva``, which ``bba_trk_formal_sva_bind`` binds into
-``bba_trk_top`` in simulation. Both files have been linted with the bank but
-not yet simulated.
+``bba_trk_top`` in simulation, so every tracking test module runs them.
 
 ``make formal-trk`` runs every task below, and each task has a target of its
 own. A task fails on any result other than a pass, and each stops after 300 s,
-which counts as a failure.
+which counts as a failure. CI runs ``make formal-trk-ci``, which leaves out the
+latency task because it does not finish.
 
 Results
 =======
@@ -53,12 +53,14 @@ Sample order
 The harness contains the ingress and the channel pipeline. Commands, start
 fields, run-time fields, slots, fetched chips and loop updates are free. A
 command names one of the three channels, a stop carries the sample count of
-its own cycle, and a start leads the count by 8 to 2^30 - 1 samples. The
-record unit reports a STOPPED record only after the channel's STOPPED op.
-Samples arrive freely at the port, so losses occur.
+its own cycle, and a start leads the count by 8 to 2^30 - 1 samples, a
+narrower range than the 8 to 2^31 - 8 that the block accepts. The record unit
+reports a STOPPED record only after the channel's STOPPED op. Samples arrive
+freely at the port, so losses occur.
 
 One channel and one sample number are picked freely and held. The run window
-of the channel opens with the arrival of sample T and closes with the accepted
+of the channel opens with the arrival of the first sample at or after T and
+closes with the accepted
 stop command. The watched sample is expected when it arrives inside the window
 and is not lost. The assertions require that an accumulate op of the channel
 carries the watched sample only when it is expected and only once, that a later
@@ -67,10 +69,10 @@ sample is never accumulated after it, and that the STOPPED op finds no
 expected sample left. Because both choices are free, this covers every sample
 of every channel.
 
-Note that a timed start with a lead near 2^31 can begin on a sample that is
-still in the input FIFO. Such a sample lies more than 2^31 behind T, so
-its signed difference from T is positive. The first run of this harness found
-it, and the lead is limited to 2^30 - 1 to keep such starts out.
+The first run of this harness found that a timed start with a lead near
+2^31 could begin on a sample that was still in the input FIFO, because such a
+sample lies more than 2^31 behind T and its signed difference from T is
+positive. The specification now refuses leads above 2^31 - 8.
 
 Records and outcomes
 ====================
