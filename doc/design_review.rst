@@ -1,17 +1,18 @@
 ==============================================
-Brownbul-ACQ acquisition engine: design review
+Brownbul-ACQ: design review
 ==============================================
 
 .. sectnum::
 
-Findings
-========
+Acquisition engine
+==================
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second reading of the plan added four more
-cases. One later change of the fixed-point definition, found by the tests, is
-entered the same way. Each finding below gives the failing case, its severity, the fix that
-is now part of the specification and the test that covers it.
+The acquisition engine's plan was reviewed before design work by reviewers
+who had only the requirements and the plan, and a second reading of the plan
+added four more cases. One later change of the fixed-point definition, found
+by the tests, is entered the same way. Each finding below gives the failing
+case, its severity, the fix that is now part of the specification and the
+test that covers it.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -141,10 +142,122 @@ is now part of the specification and the test that covers it.
        ``test_bba_gain.weak_peaks_static_carrier``
 
 Checks that held
-================
+----------------
 
 The reviewers recomputed the accumulator and dump widths, 24-bit accumulation
 over 64 segments, the 38-bit sum, the port schedules of the corner-turn and
 map macros, the sweep rate, the ping-pong turnaround for chains of L = 32 and
 L = 16 jobs and the report budget of 13,236 cycles at L = 32, and found them
 sound. The 6-bit mix costs about 0.12 dB rms on a peak at threshold.
+
+Tracking channel bank
+=====================
+
+The plan of the tracking channel bank was reviewed before design work by a
+reviewer who had only the requirements and the plan. Findings TR-1 to TR-5
+below come from that review. The rows after them are changes of the
+specification that the model, the proofs and the tests found while the block
+was built, entered the same way.
+
+.. list-table:: Tracking bank findings
+   :header-rows: 1
+   :widths: 6 38 10 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - TR-1
+     - 24 channels on one slot with one code word advance on the same sample
+       and need 24 chip fetches in one sweep. A port sized for the average
+       rate serves the last of them two sweeps late, when the early replica
+       already needs the chip.
+     - data corruption
+     - Each channel fetches in its own cycle of the sweep, so the port sees at
+       most one fetch per cycle. An APB access to the code store waits with
+       PREADY low for a cycle without a fetch.
+     - ``test_trk_many.all_channels_dump_on_one_sample`` (24 channels at
+       2^30 on one slot while APB loads another slot, bit-exact)
+   * - TR-2
+     - A 24-entry dump queue has no room for STOPPED entries when all 24
+       channels dump on one sample and two of them are stopped in that
+       sweep. A lost STOPPED entry leaves its channel out of IDLE for good.
+     - hang, lost record
+     - The queue holds 48 entries, a channel returns to IDLE only once its
+       STOPPED record is written or dropped, and STOPPED entries pass the
+       loop processor in one cycle.
+     - ``test_trk_many.all_channels_dump_on_one_sample`` (stops of four
+       channels in the sweep of the simultaneous dumps, immediate restart);
+       ``make formal-trk-outcome``
+   * - TR-3
+     - Promotion from pull-in on phase lock never happens with an FLL alone,
+       which leaves the carrier phase wherever it settles.
+     - missed requirement
+     - Promotion on frequency lock for P updates, demotion after F updates
+       with neither lock, phase lock reported as its own flag.
+     - ``test_trk_track.pull_in_data_and_pilot`` (noiseless, 0.2/T, 45
+       degrees, data and pilot)
+   * - TR-4
+     - Starts, aiding commits and updates that fire on equality with a sample
+       number hang for 2^32 samples when that sample is lost.
+     - hang, wrong result
+     - Every port sample is numbered, a lost one too, and each trigger fires
+       on the first processed sample with a signed n - T >= 0.
+     - ``test_trk_lost.overflow_loses_start_aiding_and_update_samples``
+   * - TR-5
+     - Run-time changes such as N after bit synchronization conflict with
+       fields writable only while IDLE, and a write can be lost against the
+       loop processor's write-back.
+     - missed requirement, wrong result
+     - Start fields split from run-time fields, which are shadowed, latched
+       at the next dump and carried in the dump's queue entry. The FLL output
+       is zero on the first dump after a change of N.
+     - ``test_trk_runtime.n_1_to_20_with_stage_force_and_profile``
+   * - TR-6
+     - A stop that takes effect from the channel's next sample, and an
+       immediate start from the first sample after the chip load, depend on
+       internal timing, so the records of a run cannot be predicted from the
+       port.
+     - untestable behaviour
+     - A stop carries the sample count of its access and the channel
+       processes every sample below it. An immediate start is timed at the
+       count plus 8. The STOPPED record carries the stop's count.
+     - ``test_trk_many``, ``test_trk_random`` (records bit-exact with the
+       model through stops and restarts)
+   * - TR-7
+     - A timed start with the plan's minimum lead of 4 samples can meet its
+       sample before the four chips are loaded, one fetch per sweep, behind a
+       full input FIFO.
+     - wrong result
+     - The minimum lead of starts and aiding commits is 8 samples.
+     - ``test_trk_regs.command_refusals`` (leads of 7 and 8)
+   * - TR-8
+     - A timed start with a lead near 2^31 can begin on a sample that is still
+       in the input FIFO, because that sample lies more than 2^31 behind T.
+       Found by the sample-order proof.
+     - wrong result
+     - Leads above 2^31 - 8 are refused.
+     - ``test_trk_regs.command_refusals`` (leads of 2^31 - 8 and 2^31 - 7);
+       ``make formal-trk-samples``
+   * - TR-9
+     - The frequency lock filter starts a run at zero, so it reads as lock on
+       the first updates, before the FLL has measured anything, and a channel
+       with a small P is promoted at once.
+     - wrong result
+     - Frequency lock needs a valid FLL in the update, and the first valid FLL
+       of a run loads the filter directly.
+     - ``test_trk_model.test_stage_machine``, ``make test-trk-unit-loop``
+
+Checks that held
+----------------
+
+The review recomputed the budgets of the plan and found them sound: one wide
+add per stage at 2,546 ps, a channel pipeline of about 18 stages under the
+24-cycle sweep, the 32 x 24 ratio product in three stages, one pending update
+per channel because an epoch lasts at least 508 samples, 24 updates inside the
+3,072-cycle deadline, 240 record beats per 508 samples against 12,192 cycles,
+26-bit accumulators for 20 ms of a 2,046-chip code, one 256 x 256 macro for 32
+slots of 2,048 chips, and a counter wrap of 262 s against a timestamp window
+of 131 s. The block as built takes 42 cycles per update and 8 pipeline stages
+per channel.
