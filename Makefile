@@ -64,6 +64,12 @@ test: model-test test-unit test-top test-stripped test-trk
 model-test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
+# Loop and measurement targets of the tracking bank at full size, about
+# 10 minutes on 8 cores; model-test runs them at a reduced size
+.PHONY: model-targets
+model-targets:
+	BBA_TRK_FULL=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider dv/model/test_trk_targets.py -k full
+
 $(TB_LIST): $(SIM_F) dv/tb/tb.f
 	@mkdir -p $(@D) && printf -- '-f $(SIM_F)\n-f dv/tb/tb.f\n' > $@
 

@@ -490,6 +490,21 @@ A channel that starts with ``EPOCH`` not a multiple of N, or whose N changes,
 dumps at the first epoch whose new E is a multiple of the new N, so the first
 integration may be shorter than N periods.
 
+Quantization loss
+-----------------
+
+The 4-bit input and the 6-bit mix together lose L = 10 log10(V / (2 g^2
+sigma^2)) of post-correlation SNR, where sigma is the RMS noise per input
+component in LSB, g is the small-signal gain from input to mix output for a
+weak carrier, averaged over the 256 table phases and both rounding parities,
+and V is the complex noise variance at the mix output. For sigma = 2 LSB,
+g = 2.4968 and V = 51.085, so L = 0.104 dB. Of this, the input quantizer
+costs 0.090 dB (10 log10(sq^2 / (G^2 sigma^2)) with sq^2 = 4.0816 and
+G = 0.99977, the Gaussian density summed at the 15 thresholds), the rounding
+to 6 bits and the table amplitude cost 0.015 dB, and the 8-bit table phase
+costs 0.0002 dB. The accumulators, the normalization and the code NCO add no
+loss in lock. Jitter targets are taken at the input C/N0 less L.
+
 Loop update
 ===========
 
