@@ -28,25 +28,43 @@ module bba_trk_channel_fetch
   localparam logic [ChipWidth-1:0] ChipOne = ChipWidth'(1);
 
   // Window bit 0 holds chip c - 1 and bit 3 chip c + 2
-  logic [ChannelMax-1:0][   WindowChips-1:0] window_q;
-  logic [ChannelMax-1:0][LoadCountWidth-1:0] load_count_q;
-  logic [ChannelMax-1:0]                     fetch_pending_q;
-  logic [ChannelMax-1:0][     ChipWidth-1:0] ahead_q;
+  logic           [ChannelMax-1:0][   WindowChips-1:0] window_q;
+  logic           [ChannelMax-1:0][LoadCountWidth-1:0] load_count_q;
+  logic           [ChannelMax-1:0]                     fetch_pending_q;
+  logic           [ChannelMax-1:0][     ChipWidth-1:0] ahead_q;
 
   // ===========================================================================
   // Start: first chip to load is c - 1
   // ===========================================================================
-  logic [ SlotWidth-1:0]                     start_slot;
-  logic [ ChipWidth-1:0]                     start_chip;
-  logic [ ChipWidth-1:0]                     start_length;
-  logic [ ChipWidth-1:0]                     start_ahead;
+  // The start is taken a cycle after the command, which keeps the APB decode
+  // and the slot length lookup in separate cycles. The channel's first load
+  // waits for it, so a load never reads a stale first chip.
+  channel_event_t                                      start_q;
+  logic           [ SlotWidth-1:0]                     start_slot;
+  logic           [ ChipWidth-1:0]                     start_chip;
+  logic           [ ChipWidth-1:0]                     start_length;
+  logic           [ ChipWidth-1:0]                     start_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q.valid <= 1'b0;
+    end else begin
+      start_q.valid <= table_start_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_start_i.valid) begin
+      start_q.channel <= table_start_i.channel;
+    end
+  end
 
   // Decoded reads, so that five index bits never pass the 24 entries
   always_comb begin
     start_slot = '0;
     start_chip = '0;
     for (int unsigned ch = 0; ch < ChannelCount; ch++) begin
-      if (table_start_i.channel == ChannelWidth'(ch)) begin
+      if (start_q.channel == ChannelWidth'(ch)) begin
         start_slot = control_fetch_slot_i[ch];
         start_chip = control_fetch_chip_i[ch];
       end
@@ -95,7 +113,7 @@ module bba_trk_channel_fetch
   assign next_ahead_step = (next_ahead + ChipOne == next_length) ? '0 : next_ahead + ChipOne;
 
   assign load_issue = ((next_phase == PhasePending) || (next_phase == PhaseStopPending))
-      && (next_load_count != LoadCount);
+      && (next_load_count != LoadCount) && !(start_q.valid && start_q.channel == next);
   assign advance_issue = next_pending
       && ((next_phase == PhaseRunning) || (next_phase == PhaseStopRunning));
   assign issue = load_issue || advance_issue;
@@ -193,7 +211,7 @@ module bba_trk_channel_fetch
   // stage 7 and its fetched chip fills the top some cycles into the next sweep.
   always_ff @(posedge clk_i) begin
     for (int unsigned ch = 0; ch < ChannelCount; ch++) begin
-      if (table_start_i.valid && (table_start_i.channel == ChannelWidth'(ch))) begin
+      if (start_q.valid && (start_q.channel == ChannelWidth'(ch))) begin
         ahead_q[ch] <= start_ahead;
       end else if (issue && (next == ChannelWidth'(ch))) begin
         ahead_q[ch] <= next_ahead_step;
