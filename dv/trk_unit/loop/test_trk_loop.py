@@ -726,3 +726,40 @@ async def test_reset_mid_update(dut):
         bench.stimulus.append(channels.dump(channel))
     await bench.drain()
     bench.finish("reset mid update")
+
+
+@cocotb.test()
+async def test_closing_starts_from_zero(dut):
+    """Integrators of an opened carrier loop restart from exactly zero.
+
+    The closing update carries only K1p, chosen so that the word sits on a
+    rounding boundary: (v + term + 2^31) is a multiple of 2^32 when v is 0, so
+    a residue of one LSB left in v by the open update moves the word.
+    """
+    bench = await new_bench(dut, 8)
+    channels = Channels(bench.rng)
+    zero = model.Coeff(mantissa=0, shift=63)
+    prompt_angles = (0.3, 1.1, -2.0, 2.9)
+    for index, angle in enumerate(prompt_angles):
+        channel = 4 + index
+        sums = tone_sums(bench.rng, 1 << 20, angle)
+        opened = replace(random_run(bench.rng, 2), carrier_open=1, code_open=1, auto=0,
+                         force_stage=0, pull_profile=0)
+        closed = replace(opened, carrier_open=0)
+        first = channels.dump(channel, sums=sums, run=opened, sample_lost=False)
+        second = channels.dump(channel, sums=sums, run=closed, sample_lost=False)
+
+        # PLL error of the closing update from the model, then K1p = 2^-(t+1)
+        # with t its trailing zeros, which puts the word on the boundary
+        state = model.LoopState()
+        model.loop_update(state, first, [zero] * model.COEFF_COUNT)
+        error = model.loop_update(copy.deepcopy(state), second, [zero] * model.COEFF_COUNT)["pll"]
+        assert error != 0, f"angle {angle} gives a zero PLL error"
+        trailing = (error & -error).bit_length() - 1
+        coeffs = [zero] * model.COEFF_COUNT
+        coeffs[0] = model.Coeff(mantissa=1, shift=trailing + 1)
+        bench.set_profiles([coeffs] * model.PROFILE_COUNT)
+        bench.stimulus.append(first)
+        bench.stimulus.append(second)
+        await bench.drain()
+    bench.finish("closing")
