@@ -234,8 +234,9 @@ module bba_trk_formal_samples
         inside_q   <= 1'b0;
         expected_q <= 1'b0;
       end else begin
+        // A sample in the cycle of the stop is numbered C, so it is outside
         if (watch_arrives) begin
-          inside_q <= run_q && opened && !closed_q;
+          inside_q <= run_q && opened && !closed_q && !stop_here;
         end
         if (arrived_q && inside_q && !arrived_lost_q) begin
           expected_q <= 1'b1;

@@ -66,8 +66,11 @@ module bba_trk_formal_sva
       for (int unsigned ch = 0; ch < ChannelCount; ch++) begin
         logic command_here;
         logic opened;
+        logic stop_now;
 
         command_here = command_i.valid && command_i.channel == ChannelWidth'(ch);
+        stop_now = command_here && command_i.kind == CmdStop &&
+            (state_i[ch] == ChanPending || state_i[ch] == ChanRunning);
         // The first sample at or after T opens the window, T itself when it is kept
         opened = opened_q[ch] ||
             (run_q[ch] && sample_valid_i && $signed(count_i - start_time_q[ch]) >= 0);
@@ -81,12 +84,12 @@ module bba_trk_formal_sva
           inside_q[ch]     <= 1'b0;
         end else begin
           opened_q[ch] <= opened;
-          if (command_here && command_i.kind == CmdStop &&
-              (state_i[ch] == ChanPending || state_i[ch] == ChanRunning)) begin
+          // A sample in the cycle of the stop is numbered C, so it is outside
+          if (stop_now) begin
             closed_q[ch] <= 1'b1;
           end
           if (sample_valid_i) begin
-            inside_q[ch] <= run_q[ch] && opened && !closed_q[ch];
+            inside_q[ch] <= run_q[ch] && opened && !closed_q[ch] && !stop_now;
           end
           if (arrived_q && inside_q[ch] && !arrived_lost_q) begin
             expected_q[ch][arrived_index_q] <= 1'b1;

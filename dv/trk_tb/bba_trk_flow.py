@@ -2,6 +2,9 @@
 # bba_trk_flow.py : common set-ups of the tracking bank tests
 # =============================================================================
 
+from cocotb.triggers import Timer
+from cocotb.utils import get_sim_time
+
 from model import bba_trk_model
 
 import bba_trk_regs as regs
@@ -78,6 +81,10 @@ async def stop_all(bench: TrkBench, channels):
 
 
 async def new_bench(dut) -> TrkBench:
+    # Some simulators call the test before the harness's initial blocks have
+    # run, so the harness counters are read after the first half clock
+    if get_sim_time(unit="ps") == 0:
+        await Timer(500, unit="ps")
     bench = TrkBench(dut)
     await bench.start()
     return bench
