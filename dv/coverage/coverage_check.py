@@ -20,9 +20,16 @@ class CheckError(Exception):
 # =============================================================================
 # Scope
 # =============================================================================
-def in_scope(path: str) -> bool:
-    """RTL sources only, without checkers, binds and macro models."""
-    if not path.startswith("rtl/") or path.startswith("rtl/models/"):
+def in_scope(path: str, scope: list, outside: list) -> bool:
+    """RTL sources only, without checkers, binds and macro models.
+
+    scope and outside hold folders (ending in /) or whole file names.
+    """
+    def matches(prefixes: list) -> bool:
+        return any(path == prefix or (prefix.endswith("/") and path.startswith(prefix))
+                   for prefix in prefixes)
+
+    if not matches(scope) or matches(outside):
         return False
     name = Path(path).name
     return not (name.endswith("_checker.sv") or name.endswith("_bind.sv"))
@@ -140,11 +147,11 @@ def excluded(exclusions: list, source: str, line: int, branch: str = None) -> bo
 # =============================================================================
 # Figures
 # =============================================================================
-def figures(files: dict, exclusions: list, errors: list) -> tuple:
+def figures(files: dict, exclusions: list, errors: list, scope: list, outside: list) -> tuple:
     rows = []
     totals = [0, 0, 0, 0, 0, 0]
     for source in sorted(files):
-        if not in_scope(source):
+        if not in_scope(source, scope, outside):
             continue
         lines = files[source]["lines"]
         branches = files[source]["branches"]
@@ -181,6 +188,12 @@ def main() -> int:
     parser.add_argument("--tests", required=True, help="test modules that were run")
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--cover-source", default=COVER_SOURCE,
+                        help="file whose cover properties are the test plan's cover points")
+    parser.add_argument("--scope", default="rtl/",
+                        help="folders (ending in /) and files counted, separated by spaces")
+    parser.add_argument("--outside", default="rtl/models/",
+                        help="folders and files left out of the scope")
     args = parser.parse_args()
     errors = []
 
@@ -211,7 +224,7 @@ def main() -> int:
         return 1
 
     # Lines and branches
-    rows, totals = figures(files, exclusions, errors)
+    rows, totals = figures(files, exclusions, errors, args.scope.split(), args.outside.split())
     if not rows:
         errors.append("no RTL source in the coverage data")
     width = max((len(row[0]) for row in rows), default=10)
@@ -231,13 +244,13 @@ def main() -> int:
         errors.append(f"branch coverage {branch_figure:.1f}% is below {args.minimum:.0f}%")
 
     # Cover points of the test plan
-    labels = COVER_LABEL.findall((args.root / COVER_SOURCE).read_text())
+    labels = COVER_LABEL.findall((args.root / args.cover_source).read_text())
     counts = {}
     for point in points:
-        if point.get("t") == "user" and point.get("f") == COVER_SOURCE:
+        if point.get("t") == "user" and point.get("f") == args.cover_source:
             counts[point.get("o")] = counts.get(point.get("o"), 0) + point["count"]
     if not labels:
-        errors.append(f"no cover property found in {COVER_SOURCE}")
+        errors.append(f"no cover property found in {args.cover_source}")
     print(f"cover points ({sum(1 for label in labels if counts.get(label))} of {len(labels)} hit):")
     for label in labels:
         count = counts.get(label)

@@ -1,0 +1,53 @@
+// =============================================================================
+// bba_trk_cover_bind.sv : binds the cover points into bba_trk_top
+// =============================================================================
+
+bind bba_trk_top bba_trk_cover #(
+    .ChannelCount(ChannelCount)
+) u_cover (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_sync_n),
+    .pwrite_i              (pwrite_i),
+    .pready_o              (pready_o),
+    .pslverr_o             (pslverr_o),
+    .apb_decode            (u_control.apb_decode),
+    .field_refused         (u_control.field_refused),
+    .loop_refused          (u_control.loop_refused),
+    .if_word_refused       (u_control.if_word_refused),
+    .slot_refused          (u_control.slot_refused),
+    .command_single        (u_control.u_commands.command_single),
+    .command_start         (u_control.u_commands.command_start),
+    .command_stop          (u_control.u_commands.command_stop),
+    .command_aid           (u_control.u_commands.command_aid),
+    .select_state          (u_control.u_commands.select_state),
+    .slot_programmed       (u_control.u_commands.slot_programmed),
+    .select_cfg            (u_control.u_commands.select_cfg),
+    .select_slot           (u_control.u_commands.select_slot),
+    .start_spacing_legal   (u_control.u_commands.start_spacing_legal),
+    .start_lead_ok         (u_control.u_commands.start_lead_ok),
+    .aid_lead_ok           (u_control.u_commands.aid_lead_ok),
+    .phase_q               (u_channel.u_table.phase_q),
+    .phase_next            (u_channel.u_table.phase_next),
+    .start_accept          (u_channel.u_table.start_accept),
+    .slot_phase            (u_channel.u_table.slot_phase),
+    .sweep                 (ingress_channel_sweep),
+    .front                 (u_channel.u_table.front),
+    .writeback             (u_channel.u_table.writeback),
+    .table_run             (u_channel.u_table.run_q),
+    .record_stopped        (record_channel_stopped),
+    .record_stopped_channel(record_channel_stopped_channel),
+    .sample_lost           (u_ingress.sample_lost),
+    .corr_op               (channel_corr_op),
+    .accumulate_s1         (u_correlator.op_flags_s1.accumulate),
+    .clip_i                (u_correlator.clip_i),
+    .clip_q                (u_correlator.clip_q),
+    .access_state          (u_code_store.access_state_q),
+    .store_access          (control_store_access),
+    .store_fetch           (channel_store_fetch),
+    .loop_write_back       (u_loop.write_back),
+    .loop_stage_before     (u_loop.state_q.stage),
+    .loop_stage_after      (u_loop.stage_next),
+    .loop_run              (u_loop.entry_q.info.run),
+    .record_accept         (u_record.accept),
+    .record_fits           (u_record.in_fits)
+);

@@ -1,0 +1,77 @@
+# =============================================================================
+# trk_coverage.mk : tracking bank coverage under Verilator
+# =============================================================================
+
+TRK_COV_MAKEFILE   := $(firstword $(MAKEFILE_LIST))
+TRK_COV_DIR        := $(abspath $(BUILD))/coverage_trk
+TRK_COV_TESTS      ?= regs track many aid runtime lost corners stream reset random
+TRK_COV_JOBS       ?= $(JOBS)
+TRK_COV_SEED       ?= $(SEED)
+TRK_COV_MIN        ?= 90
+TRK_COV_LIMIT      ?= 1200
+TRK_COV_LIST       := $(TRK_COV_DIR)/bba_trk_cover.f
+TRK_COV_EXCLUSIONS := dv/coverage/trk_exclusions.txt
+TRK_COV_POINTS     := dv/coverage/bba_trk_cover.sv
+TRK_COV_SOURCES    := $(TRK_COV_POINTS) dv/coverage/bba_trk_cover_bind.sv
+
+# The mixer and its sine table are shared with the acquisition engine
+TRK_COV_SCOPE      := rtl/trk/ rtl/common/ rtl/ingress/bba_mixer.sv rtl/ingress/bba_sine_table.sv
+
+.PHONY: coverage-trk coverage-trk-build coverage-trk-runs coverage-trk-report
+
+# -----------------------------------------------------------------------------
+# Whole flow
+# -----------------------------------------------------------------------------
+# A run that hangs is stopped with the others after TRK_COV_LIMIT seconds and
+# then fails the check for want of its verdict.
+coverage-trk:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) coverage-trk-build || exit 1; \
+	rm -rf $(TRK_COV_DIR)/run_*; \
+	timeout $(TRK_COV_LIMIT) $(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) -k \
+	  -j $(TRK_COV_JOBS) coverage-trk-runs; \
+	[ $$? -ne 124 ] || echo "coverage-trk: runs stopped after $(TRK_COV_LIMIT) s"; \
+	$(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) coverage-trk-report; status=$$?; \
+	echo "coverage-trk: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# -----------------------------------------------------------------------------
+# Build, once for every test module
+# -----------------------------------------------------------------------------
+$(TRK_COV_LIST): $(TRK_SIM_F) dv/trk_tb/tb.f $(TRK_COV_SOURCES)
+	@mkdir -p $(@D) && printf -- '-f $(TRK_SIM_F)\n-f dv/trk_tb/tb.f\n%s\n%s\n' $(TRK_COV_SOURCES) > $@
+
+coverage-trk-build: SIM_BUILD_DIR := $(TRK_COV_DIR)
+coverage-trk-build: $(TRK_COV_LIST)
+	$(call sim_coverage_build,build,bba_trk_tb_top,$(TRK_COV_LIST),)
+
+# -----------------------------------------------------------------------------
+# Test module runs
+# -----------------------------------------------------------------------------
+coverage-trk-runs: $(addprefix coverage-trk-run-,$(TRK_COV_TESTS))
+
+coverage-trk-run-%: SIM_BUILD_DIR := $(TRK_COV_DIR)
+coverage-trk-run-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
+coverage-trk-run-%:
+	@rm -f $(TRK_COV_DIR)/run_$*.verdict
+	@start=$$(date +%s); \
+	{ $(call sim_cocotb_coverage,run_$*,test_trk_$*,bba_trk_tb_top,build,$(TRK_COV_SEED)); } \
+	  > $(TRK_COV_DIR)/run_$*.verdict 2>&1; status=$$?; \
+	  echo "run_$*: $$(( $$(date +%s) - start )) s" >> $(TRK_COV_DIR)/run_$*.verdict; \
+	  echo "exit $$status" >> $(TRK_COV_DIR)/run_$*.verdict; cat $(TRK_COV_DIR)/run_$*.verdict; \
+	  exit $$status
+
+# -----------------------------------------------------------------------------
+# Merge and check
+# -----------------------------------------------------------------------------
+coverage-trk-report:
+	@rm -f $(TRK_COV_DIR)/merged.dat $(TRK_COV_DIR)/merged.info
+	@data=$$(for test in $(TRK_COV_TESTS); do \
+	  if [ -s $(TRK_COV_DIR)/run_$$test/coverage.dat ]; then echo $(TRK_COV_DIR)/run_$$test/coverage.dat; fi; \
+	  done); \
+	if [ -n "$$data" ]; then \
+	  verilator_coverage --write $(TRK_COV_DIR)/merged.dat $$data && \
+	  verilator_coverage --write-info $(TRK_COV_DIR)/merged.info $(TRK_COV_DIR)/merged.dat; \
+	fi
+	$(PYTHON) dv/coverage/coverage_check.py --root $(CURDIR) --dir $(TRK_COV_DIR) \
+	  --tests "$(TRK_COV_TESTS)" --exclusions $(TRK_COV_EXCLUSIONS) --minimum $(TRK_COV_MIN) \
+	  --cover-source $(TRK_COV_POINTS) --scope "$(TRK_COV_SCOPE)"
