@@ -15,6 +15,7 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -87,8 +88,52 @@ def design_files(base: pathlib.Path, unit: str):
     return files
 
 
+def prove_by_induction(row, copy: pathlib.Path, timeout: float):
+    """Yosys equivalence cells between the module of the repository and of the copy.
+
+    Wires are matched by name, so a wire that the fault gives another meaning
+    without changing any output is named in the waiver as "(unmatched: NAME)"
+    and left out of the matching. Every register and output is still matched.
+    """
+    top = pathlib.Path(row["file"]).stem
+    folder = copy / "equivalence"
+    folder.mkdir(exist_ok=True)
+    unmatched = re.findall(r"\(unmatched: ([^)]*)\)", row.get("waiver", ""))
+    names = [name.strip() for group in unmatched for name in group.split(",") if name.strip()]
+    blacklist = folder / "unmatched.txt"
+    blacklist.write_text("".join(f"{name}\n" for name in names))
+    steps = []
+    for name, base in (("gold", ROOT), ("gate", copy)):
+        files = " ".join(str(path) for path in design_files(base, row["unit"]))
+        steps.append(f"read_slang {files} --top {top}; prep -top {top}; memory_map; async2sync; "
+                     f"opt_clean; rename {top} {name}; design -stash {name}")
+    script = "; ".join(steps + [
+        "design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+        f"equiv_make -blacklist {blacklist} gold gate equiv", "hierarchy -top equiv",
+        "equiv_simple -seq 2", "equiv_induct -seq 2", "equiv_status -assert"])
+    environment = dict(os.environ, TMPDIR="/tmp")
+    with open(folder / "induction.log", "w") as log:
+        process = subprocess.Popen(["yosys", "-q", "-p", script], stdout=log,
+                                   stderr=subprocess.STDOUT, env=environment, cwd=folder,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False
+    return code == 0
+
+
 def prove_equivalent(row, copy: pathlib.Path, timeout: float):
-    """eqy on the module of the mutated file, the repository against the copy."""
+    """Equivalence of the module of the mutated file, the repository against the copy.
+
+    The induction over matched equivalence cells is tried first, because it
+    takes seconds on modules where eqy's per-bit partitions take an hour. eqy
+    decides when it does not prove the row.
+    """
+    if prove_by_induction(row, copy, timeout):
+        return True, f"proved equivalent by induction, see {copy / 'equivalence' / 'induction.log'}"
     top = pathlib.Path(row["file"]).stem
     folder = copy / "equivalence"
     shutil.rmtree(folder, ignore_errors=True)
