@@ -373,7 +373,10 @@ def main() -> int:
 
     rows = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # Numbers of rows that left the table are not given out again
+    drawn = [int(number) for line in read_draws(arguments.table)
+             for number in re.findall(r"rows M(\d+) to M(\d+)", line)[0]]
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + drawn, default=0)
 
     pools = {"control": [], "datapath": []}
     sources = {}
