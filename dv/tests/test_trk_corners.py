@@ -6,10 +6,12 @@ import cocotb
 
 import bba_trk_regs as regs
 import bba_trk_scenes as scenes
+from bba_trk_bench import make_access
 from bba_trk_flow import configure, default_run, new_bench, stop_all, stream
 from bba_trk_scoreboard import parse_record
 
 PERIOD = 508
+SWEEP = 24
 WORD = 1 << 32
 
 
@@ -107,4 +109,100 @@ async def stopped_code_and_late_aiding(dut):
     dumps = [fields for fields in map(parse_record, bench.seen_records()) if fields["kind"] == 0]
     bench.board.expect(dumps and min(fields["dump_sample"] for fields in dumps) >= 2 * PERIOD,
                        "a dump before the aiding moved the code")
+    bench.finish()
+
+
+def sweep_after(bench, cycle: int) -> int:
+    """First sweep start at or after cycle."""
+    first = bench.epoch.first_cycle
+    return first + -(-(cycle - first) // SWEEP) * SWEEP
+
+
+@cocotb.test()
+async def stop_before_start_sample_processed(dut):
+    """Stops whose access phase follows the start sample at the port but comes
+    before the channel processes it: channel 23 late in a sweep, and channel 0
+    with its start sample behind three others in the input FIFO. Each start
+    sample is an epoch, so its one-sample dump precedes the STOPPED record."""
+    bench = await new_bench(dut)
+    board = bench.board
+    slot = scenes.slot_config(127, seed=74)
+    await configure(bench, {0: slot})
+    signal = scenes.Signal(slot, chip=126, frac=WORD - (1 << 29), code_word=1 << 30,
+                           carrier=0.011, phase=0.3, amplitude=2.5)
+
+    # Regular samples up to 59, a burst of four from 60 just before a sweep
+    # starts, and regular samples again once the FIFO has drained
+    late_start, burst_start = 40, 60
+    first_cycle = bench.cycle() + 1500
+    cycles = [first_cycle + SWEEP * index for index in range(burst_start)]
+    burst = sweep_after(bench, cycles[-1] + 3 * SWEEP) - 1
+    cycles += [burst + index for index in range(4)]
+    cycles += [burst + 6 * SWEEP + SWEEP * index for index in range(40)]
+    i_values, q_values = scenes.samples([signal], 0, len(cycles), 0.4, 13)
+    bench.play(cycles, i_values, q_values)
+    board.expect(not any(sample[4] for sample in bench.epoch.samples),
+                 "the stream loses a sample by the FIFO rules")
+    fifo_start = burst_start + 3
+
+    for channel, start in ((23, late_start), (0, fifo_start)):
+        config = scenes.channel_for(signal, start, tag=0xE800 + channel, slot=0, chip=126,
+                                    frac=WORD - (1 << 29), sec_index=0)
+        await bench.setup_channel(channel, config, default_run())
+        await bench.start_channel(channel, timed=True)
+
+    # Each stop's access phase is the cycle after its start sample is taken
+    sweeps = bench.epoch.ingress.processing_sweeps()
+    for channel, start in ((23, late_start), (0, fifo_start)):
+        taken = bench.epoch.samples[start][0]
+        board.expect(sweeps[start] + channel > taken + 1,
+                     f"channel {channel} processes sample {start} at cycle "
+                     f"{sweeps[start] + channel}, before the stop")
+        stop = make_access(regs.channel_register(channel, regs.CH_COMMAND), True,
+                           regs.COMMAND_STOP, setup_cycle=taken, expect_error=False)
+        await bench.apb([stop])
+        board.expect(stop.done_cycle == taken + 1 and stop.count == start + 1,
+                     f"channel {channel}: stop in cycle {stop.done_cycle} with C {stop.count}, "
+                     f"cycle {taken + 1} and C {start + 1} planned")
+
+    await bench.wait_played()
+    await bench.wait_idle([0, 23])
+    await bench.settle()
+    bench.check_records()
+    records = [parse_record(beats) for beats in bench.seen_records()]
+    for channel, start in ((23, late_start), (0, fifo_start)):
+        own = [(fields["kind"], fields.get("dump_sample", fields.get("stop_sample")))
+               for fields in records if fields["channel"] == channel]
+        board.expect(own == [(0, start), (1, start + 1)],
+                     f"channel {channel} records {own}, a dump of sample {start} and a "
+                     f"STOPPED record with C {start + 1} expected")
+    bench.finish()
+
+
+@cocotb.test()
+async def zero_input_dll_denominator(dut):
+    """Samples of zero give all-zero sums, so the DLL denominator is zero and
+    every discriminator is zero, with closed loops on data and pilot channels."""
+    bench = await new_bench(dut)
+    board = bench.board
+    slot = scenes.slot_config(127, seed=75)
+    await configure(bench, {0: slot})
+    signal = scenes.Signal(slot, chip=9, frac=1 << 31, code_word=(1 << 30) - 3000,
+                           carrier=0.02, amplitude=0.0)
+    for channel in (0, 1):
+        config = scenes.channel_for(signal, 16, tag=0xEA + channel, slot=0, pilot=channel)
+        await bench.setup_channel(channel, config, default_run(n=1 + channel))
+        await bench.start_channel(channel, timed=True)
+    stream(bench, [signal], 3 * PERIOD + 50)
+    await bench.wait_played()
+    await stop_all(bench, [0, 1])
+    await bench.settle()
+    bench.check_records()
+    dumps = [fields for fields in map(parse_record, bench.seen_records()) if fields["kind"] == 0]
+    board.expect(len(dumps) >= 4, f"{len(dumps)} dumps")
+    for fields in dumps:
+        sums = [fields[name] for name in ("ie", "qe", "ip", "qp", "il", "ql")]
+        board.expect(sums == [0] * 6 and fields["dll"] == 0 and fields["pll"] == 0,
+                     f"channel {fields['channel']} dump {fields['dump_sample']}: sums {sums}, "
+                     f"DLL {fields['dll']}, PLL {fields['pll']}")
     bench.finish()

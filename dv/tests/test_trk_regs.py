@@ -377,3 +377,111 @@ async def code_store_window_with_fetches(dut):
     await bench.settle(200)
     bench.check_records()
     bench.finish()
+
+
+@cocotb.test()
+async def change_bits_and_clearing_writes(dut):
+    """CHANGE bits set by a forced stage and by a lost flag, kept by writes that
+    do not write a 1 to them, and cleared one at a time."""
+    bench = await new_bench(dut)
+    board = bench.board
+    slot = scenes.slot_config(127, seed=23)
+    await configure(bench, {0: slot})
+    await bench.write(regs.IRQ_ENABLE, regs.STATUS_CHANNEL_CHANGE)
+    signal = scenes.Signal(slot, chip=60, frac=0, code_word=1 << 30, carrier=0.01, amplitude=2.0)
+    last = bench.channel_count - 1
+    runs = {0: default_run(auto=0, force_stage=1),
+            last: default_run(signal_level=0xFFFFFFFF, demote=1)}
+    for channel, run in runs.items():
+        config = scenes.channel_for(signal, 16, tag=0x300 + channel, slot=0)
+        await bench.setup_channel(channel, config, run)
+        await bench.start_channel(channel, timed=True)
+    stream(bench, [signal], 300 + 508, noise=0.5, seed=3)
+    await bench.settle()
+    bench.check_records()
+    bits = (1 << 0) | (1 << last)
+    change = await bench.read(regs.CHANGE)
+    board.expect(change == bits, f"CHANGE 0x{change:06x}, 0x{bits:06x} expected")
+    status = await bench.read(regs.STATUS)
+    board.expect(status & regs.STATUS_CHANNEL_CHANGE, f"STATUS 0x{status:02x}")
+    board.expect(int(dut.irq.value) == 1, "irq_o low with CHANNEL_CHANGE enabled")
+
+    # Writes of zeros and writes without the bit's byte strobed keep the bits
+    await bench.write(regs.CHANGE, 0)
+    await bench.write(regs.CHANGE, 0xFFFFFF & ~bits)
+    await bench.write(regs.CHANGE, 0xFFFFFF, strobe=0b1000)
+    board.expect(await bench.read(regs.CHANGE) == bits, "CHANGE cleared by a write of no 1")
+
+    # One bit at a time, then the status bit and the interrupt
+    await bench.write(regs.CHANGE, 1 << last, strobe=1 << (last // 8))
+    board.expect(await bench.read(regs.CHANGE) == 1, "CHANGE after clearing the last channel")
+    await bench.write(regs.CHANGE, 0xFFFFFFFF)
+    board.expect(await bench.read(regs.CHANGE) == 0, "CHANGE after clearing every bit")
+    await bench.write(regs.STATUS, regs.STATUS_CHANNEL_CHANGE)
+    status = await bench.read(regs.STATUS)
+    board.expect(not status & regs.STATUS_CHANNEL_CHANGE, f"STATUS 0x{status:02x} after clear")
+    await bench.env.wait_cycles(2)
+    board.expect(int(dut.irq.value) == 0, "irq_o high after the clears")
+
+    await bench.stop_channel(0)
+    await bench.stop_channel(last)
+    await bench.wait_idle([0, last])
+    await bench.settle(200)
+    bench.check_records()
+    bench.finish()
+
+
+@cocotb.test()
+async def code_store_writes_between_fetches(dut):
+    """Window writes, single and back to back, while every channel runs at the
+    largest code word. Each channel fetches in one of two sweeps by a fixed
+    random choice, so free and fetch cycles alternate irregularly in both."""
+    bench = await new_bench(dut)
+    board = bench.board
+    slot = scenes.slot_config(127, seed=24)
+    await configure(bench, {0: slot})
+    signal = scenes.Signal(slot, code_word=1 << 30, carrier=0.0, amplitude=2.0)
+    start = bench.samples_taken() + 8
+    groups = [int(bit) for bit in np.random.default_rng(7).integers(0, 2, bench.channel_count)]
+    for channel in range(bench.channel_count):
+        config = scenes.channel_for(signal, start, tag=channel, slot=0,
+                                    frac=groups[channel] << 31)
+        await bench.setup_channel(channel, config, default_run())
+        await bench.start_channel(channel, timed=True)
+    stream(bench, [signal], 800, noise=0.5, seed=4)
+
+    # Writes starting in every cycle of the fetch sweeps of both groups
+    sweeps = bench.epoch.ingress.processing_sweeps()
+    rng = np.random.default_rng(6)
+    words = {}
+    placed = 0
+    for round_index in range(6):
+        number = max(start + 8, bench.number_at(bench.cycle() + 4 * SWEEP))
+        number += (start - number) % 4
+        for offset in (1, 3):
+            sweep = sweeps[number + offset]
+            accesses = []
+            for cycle in range(round_index % 3, SWEEP, 3):
+                for position in range(1 + (cycle + round_index) % 3):
+                    index = int(rng.integers(0, regs.CODE_WORDS))
+                    value = int(rng.integers(0, 1 << 32))
+                    accesses.append(make_access(regs.code_address(9, index), True, value,
+                                                setup_cycle=sweep + cycle if not position else 0,
+                                                expect_error=False))
+                    words[index] = value
+            await bench.apb(accesses)
+            placed += len(accesses)
+    board.expect(placed > 40, f"only {placed} window writes placed")
+    bench.log.info(f"longest code store wait {bench.max_code_waits} cycles")
+    for index in sorted(words):
+        value = await bench.read(regs.code_address(9, index))
+        board.expect(value == words[index], f"window word {index} reads 0x{value:08x}, "
+                     f"0x{words[index]:08x} written")
+
+    await bench.wait_played(2 * SWEEP)
+    for channel in range(bench.channel_count):
+        await bench.stop_channel(channel)
+    await bench.wait_idle(range(bench.channel_count))
+    await bench.settle(200)
+    bench.check_records()
+    bench.finish()

@@ -138,3 +138,63 @@ async def reset_with_full_fifo_and_stopping_channel(dut):
     await bench.settle()
     bench.check_records()
     bench.finish()
+
+
+@cocotb.test()
+async def reads_in_first_cycle_after_reset(dut):
+    """Run-time, status and code store registers written or changed in traffic
+    read their reset values from the first cycle after a reset, in one burst."""
+    bench = await new_bench(dut)
+    board = bench.board
+    slot = scenes.slot_config(127, seed=93)
+    await configure(bench, {0: slot})
+    signal = scenes.Signal(slot, chip=30, frac=1 << 31, code_word=(1 << 30) - 1200,
+                           carrier=-0.008, amplitude=2.0)
+    last = bench.channel_count - 1
+    await start_channels(bench, signal, (0, 1), 16)
+    for offset, value in ((regs.CH_LOOP, regs.loop_word(n=7, auto=False, force_stage=1,
+                                                        code_open=True, filter_shift=9)),
+                          (regs.CH_LOCK, 0x00A0B0C0), (regs.CH_FREQ_LEVEL, 0x1234),
+                          (regs.CH_SIGNAL_LEVEL, 0x89ABCDEF)):
+        await bench.write(regs.channel_register(last, offset), value)
+    await bench.write(regs.IRQ_ENABLE, regs.STATUS_ALL)
+    stream(bench, [signal], PERIOD + 200, noise=0.9, seed=19)
+    await wait_for_sample(bench, PERIOD + 100)
+
+    # Reset with samples still arriving, then the burst from the first cycle
+    assert_cycle = bench.cycle() + 20
+    first = bench.program_reset(assert_cycle, assert_cycle + 40)
+    addresses = [regs.channel_register(last, regs.CH_LOOP),
+                 regs.channel_register(last, regs.CH_LOCK),
+                 regs.channel_register(last, regs.CH_FREQ_LEVEL),
+                 regs.channel_register(last, regs.CH_SIGNAL_LEVEL),
+                 regs.channel_register(0, regs.CH_STATUS), regs.channel_register(0, regs.CH_LOOP),
+                 regs.STATUS, regs.IRQ_ENABLE, regs.CHANGE, regs.ACTIVE, regs.RECORD_STATUS,
+                 regs.SAMPLE_COUNT, regs.ID, regs.slot_register(0, regs.SLOT_CFG),
+                 regs.profile_register(1, 0), regs.code_address(0, 0)]
+    accesses = [make_access(address, False, setup_cycle=first - 1 if index == 0 else 0,
+                            expect_error=False, check="value")
+                for index, address in enumerate(addresses)]
+    await bench.apb(accesses)
+    board.expect(accesses[0].done_cycle == first, f"first read completed in cycle "
+                 f"{accesses[0].done_cycle}, {first} is the first cycle after reset")
+    count = bench.channel_count
+    expected = {address: regs.reset_value(address, count) for address in addresses}
+    expected[regs.code_address(0, 0)] = regs.code_words(slot.chips)[0]
+    for access in accesses:
+        value = expected[access.address]
+        if value is not None:
+            board.expect(access.read_data == value, f"0x{access.address:04x} reads "
+                         f"0x{access.read_data:08x} in cycle {access.done_cycle}, "
+                         f"0x{value:08x} expected")
+    board.expect(int(dut.irq.value) == 0, "irq_o high after reset")
+
+    # The block runs normally afterwards
+    await configure(bench, {0: slot})
+    await start_channels(bench, signal, (0, 1), bench.samples_taken() + 16)
+    stream(bench, [signal], PERIOD + 60, noise=0.9, seed=20)
+    await bench.wait_played()
+    await stop_all(bench, (0, 1))
+    await bench.settle()
+    bench.check_records()
+    bench.finish()

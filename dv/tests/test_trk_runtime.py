@@ -98,3 +98,55 @@ async def n_1_to_20_with_stage_force_and_profile(dut):
     board.expect(dumps[-1]["n"] == 1, "N not back to 1")
     bench.finish()
 
+
+
+@cocotb.test()
+async def lock_stage_demoted_by_runtime_levels(dut):
+    """A channel promoted on its first valid FLL update is demoted after DEMOTE
+    updates once the run-time levels allow neither frequency nor phase lock."""
+    bench = await new_bench(dut)
+    board = bench.board
+    slot = scenes.slot_config(127, seed=53)
+    await configure(bench, {0: slot})
+
+    # A quarter cycle of carrier error per integration with the carrier loop
+    # open keeps the prompt turning, so phase lock at a fraction of 255 never holds
+    signal = scenes.Signal(slot, chip=20, frac=1 << 29, code_word=1 << 30, carrier=0.003,
+                           phase=0.2, amplitude=3.0)
+    demote = 3
+    config = scenes.channel_for(signal, 16, tag=0xC5, slot=0, carrier_error=0.25 / PERIOD)
+    await bench.setup_channel(0, config, default_run(carrier_open=1, promote=1, demote=8,
+                                                     freq_level=0xFFFF, phase_fraction=0,
+                                                     signal_level=0))
+    await bench.start_channel(0, timed=True)
+    stream(bench, [signal], 9 * PERIOD, noise=0.5, seed=21)
+
+    # New levels after the third dump, clear of its latch window
+    await wait_for_sample(bench, 3 * PERIOD)
+    levels = default_run(carrier_open=1, promote=1, demote=demote, freq_level=0,
+                         phase_fraction=255, signal_level=0)
+    last = await write_between_dumps(
+        bench, 0, [make_access(regs.channel_register(0, offset), True, value)
+                   for offset, value in run_words(levels)])
+
+    await bench.wait_played()
+    await stop_all(bench, [0])
+    await bench.settle()
+    bench.check_records()
+    change = await bench.read(regs.CHANGE)
+    board.expect(change & 1, f"CHANGE 0x{change:06x} without channel 0")
+
+    # Stage 0 on the first dump, 1 from the second, and 0 again on the
+    # DEMOTE-th update that uses the new levels
+    dumps = own_dumps(bench, 0)
+    stages = [fields["stage"] for fields in dumps]
+    latched = next(index for index, fields in enumerate(dumps) if fields["dump_sample"] > last)
+    board.expect(len(dumps) > latched + demote + 1, f"only {len(dumps)} dumps")
+    board.expect(stages[:2] == [0, 1] and all(stages[2:latched + demote]),
+                 f"stages {stages}, promotion on dump 1 expected")
+    board.expect(stages[latched + demote:] == [0] * (len(stages) - latched - demote),
+                 f"stages {stages}, demotion on dump {latched + demote} expected")
+    board.expect(not any(fields["freq_lock"] or fields["phase_lock"]
+                         for fields in dumps[latched + 1:]),
+                 "a lock held under the new levels")
+    bench.finish()
