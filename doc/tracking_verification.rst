@@ -71,7 +71,8 @@ Module       Content
 regs         reset values, ID, masks and strobes, unmapped and unaligned
              offsets, every PSLVERR case of the specification, W1C with an event
              in the same cycle, the interrupt, the sample count in every
-             cycle, the code store window while channels fetch; also run on a
+             cycle, the code store window while channels fetch and writes
+             placed between fetches, CHANGE set and cleared; also run on a
              five-channel build (``test-trk-regs-small``)
 track        noiseless pull-in from 0.2/T at 45 degrees to the lock stage and
              tracking with closed loops, one data and one pilot channel
@@ -82,16 +83,19 @@ aid          aiding commits on running and pending channels, one already due
              at the start, and vector mode with both loops open against the
              open-loop NCO prediction
 runtime      N changed from 1 to 20 at run time with a stage force and a profile
-             commit in the same dump period
+             commit in the same dump period, and demotion from the lock stage
+             by run-time lock levels
 lost         an input overflow that loses a start sample, an aiding sample and
              an update's effective sample, then normal records
 corners      code wrap, secondary transitions, epoch counter near its wrap,
-             STOPPED records and a late aiding commit
+             STOPPED records, a late aiding commit, stops placed after the
+             start sample is taken but before it is processed, and an input
+             of zeros (DLL denominator of 0)
 stream       the record FIFO full with TREADY low, drops counted, channels
              undisturbed, and backpressure patterns
 reset        reset alone in mid-traffic and with a full input FIFO and a
              stopping channel, an APB access and a sample in the first cycle
-             after reset
+             after reset, and a burst of register reads from that cycle on
 random       random APB, backpressure and traffic on three fixed seeds
 ============ =================================================================
 
