@@ -88,6 +88,36 @@ def design_files(base: pathlib.Path, unit: str):
     return files
 
 
+def prove_by_identity(row, copy: pathlib.Path, timeout: float):
+    """Whether the module of the repository and of the copy optimize to the same netlist.
+
+    A fault on a line whose value is never used, or is always overwritten,
+    leaves nothing behind once the netlist is optimized, and two identical
+    netlists are equal by construction.
+    """
+    top = pathlib.Path(row["file"]).stem
+    folder = copy / "equivalence"
+    folder.mkdir(exist_ok=True)
+    environment = dict(os.environ, TMPDIR="/tmp")
+    netlists = []
+    for name, base in (("gold", ROOT), ("gate", copy)):
+        files = " ".join(str(path) for path in design_files(base, row["unit"]))
+        netlist = folder / f"{name}_optimized.v"
+        script = (f"read_slang {files} --top {top}; prep -top {top}; memory_map; opt -full; "
+                  f"opt_clean -purge; write_verilog -noattr {netlist}")
+        with open(folder / f"{name}_optimized.log", "w") as log:
+            try:
+                code = subprocess.run(["yosys", "-q", "-p", script], stdout=log,
+                                      stderr=subprocess.STDOUT, env=environment, cwd=folder,
+                                      timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                return False
+        if code != 0 or not netlist.exists():
+            return False
+        netlists.append(netlist.read_text())
+    return netlists[0] == netlists[1]
+
+
 def prove_by_induction(row, copy: pathlib.Path, timeout: float):
     """Yosys equivalence cells between the module of the repository and of the copy.
 
@@ -128,10 +158,13 @@ def prove_by_induction(row, copy: pathlib.Path, timeout: float):
 def prove_equivalent(row, copy: pathlib.Path, timeout: float):
     """Equivalence of the module of the mutated file, the repository against the copy.
 
-    The induction over matched equivalence cells is tried first, because it
-    takes seconds on modules where eqy's per-bit partitions take an hour. eqy
-    decides when it does not prove the row.
+    Identical optimized netlists are tried first, then the induction over
+    matched equivalence cells, because both take seconds to minutes on modules
+    where eqy's per-bit partitions take an hour. eqy decides when neither
+    proves the row.
     """
+    if prove_by_identity(row, copy, timeout):
+        return True, f"identical netlists after optimization, see {copy / 'equivalence'}"
     if prove_by_induction(row, copy, timeout):
         return True, f"proved equivalent by induction, see {copy / 'equivalence' / 'induction.log'}"
     top = pathlib.Path(row["file"]).stem
