@@ -31,7 +31,11 @@ include dv/mutants/mutants.mk
 
 all: ci
 
-ci: lint elab test coverage formal mutants
+# The proofs run first and alone: beside the simulations of both blocks their
+# solvers get too little of the machine to finish inside their time-outs.
+ci:
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory lint elab test coverage mutants
 
 # -----------------------------------------------------------------------------
 # Lint
