@@ -23,6 +23,7 @@ include tools/gl.mk
 include tools/pnr.mk
 include tools/eq.mk
 include dv/coverage/coverage.mk
+include dv/coverage/trk_coverage.mk
 include formal/formal.mk
 include formal/trk_formal.mk
 include dv/mutants/mutants.mk
@@ -112,18 +113,25 @@ test-heavy-gain: $(TB_LIST)
 test-heavy-latency: $(TB_LIST)
 	$(call sim_cocotb,heavy_latency,test_bba_latency,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
 
+# Line, branch and cover point coverage of both blocks
+coverage: coverage-trk
+
 # -----------------------------------------------------------------------------
 # Tracking bank tests
 # -----------------------------------------------------------------------------
 TRK_TB_LIST   := $(BUILD)/sim/bba_trk_tb.f
 TRK_TESTS     := regs track many aid runtime lost corners stream reset random
 
-.PHONY: test-trk test-trk-unit-loop test-trk-regs-small
+.PHONY: test-trk test-trk-unit-loop test-trk-unit-corr test-trk-regs-small
 
-test-trk: test-trk-unit-loop test-trk-regs-small $(addprefix test-trk-,$(TRK_TESTS))
+test-trk: test-trk-unit-loop test-trk-unit-corr test-trk-regs-small $(addprefix test-trk-,$(TRK_TESTS))
 
 $(TRK_TB_LIST): $(TRK_SIM_F) dv/trk_tb/tb.f
 	@mkdir -p $(@D) && printf -- '-f $(TRK_SIM_F)\n-f dv/trk_tb/tb.f\n' > $@
+
+test-trk-unit-corr: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_unit/corr
+test-trk-unit-corr:
+	$(call sim_cocotb,trk_unit_corr,test_trk_corr,bba_trk_corr_tb,dv/trk_unit/corr/corr_unit.f,$(SEED),bba_trk_correlator)
 
 test-trk-unit-loop: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_unit/loop
 test-trk-unit-loop:

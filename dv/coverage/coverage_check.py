@@ -189,7 +189,8 @@ def main() -> int:
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--cover-source", default=COVER_SOURCE,
-                        help="file whose cover properties are the test plan's cover points")
+                        help="files whose cover properties are the test plan's cover points, "
+                             "separated by spaces; a label in several files is one point")
     parser.add_argument("--scope", default="rtl/",
                         help="folders (ending in /) and files counted, separated by spaces")
     parser.add_argument("--outside", default="rtl/models/",
@@ -244,13 +245,17 @@ def main() -> int:
         errors.append(f"branch coverage {branch_figure:.1f}% is below {args.minimum:.0f}%")
 
     # Cover points of the test plan
-    labels = COVER_LABEL.findall((args.root / args.cover_source).read_text())
+    sources = args.cover_source.split()
+    labels = []
+    for source in sources:
+        found = COVER_LABEL.findall((args.root / source).read_text())
+        if not found:
+            errors.append(f"no cover property found in {source}")
+        labels += [label for label in found if label not in labels]
     counts = {}
     for point in points:
-        if point.get("t") == "user" and point.get("f") == args.cover_source:
+        if point.get("t") == "user" and point.get("f") in sources:
             counts[point.get("o")] = counts.get(point.get("o"), 0) + point["count"]
-    if not labels:
-        errors.append(f"no cover property found in {args.cover_source}")
     print(f"cover points ({sum(1 for label in labels if counts.get(label))} of {len(labels)} hit):")
     for label in labels:
         count = counts.get(label)
