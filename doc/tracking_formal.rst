@@ -1,6 +1,6 @@
-================================================
+=================================================
 Brownbul-ACQ tracking channel bank: formal proofs
-================================================
+=================================================
 
 .. sectnum::
 

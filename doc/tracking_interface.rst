@@ -539,7 +539,7 @@ Normalization
 -------------
 
 Let v range over IE, QE, IP, QP, IL, QL and, when the previous prompt is
-valid, Ip' and Qp'. With b the bit length of the largest |v| (the bit length
+valid, Ip' and Qp'. With b the bit length of the largest magnitude of v (the bit length
 of 0 is 0), the common shift is z = max(0, b - 15), and each value is
 replaced by v >> z, a signed 16-bit value.
 
@@ -575,7 +575,7 @@ The discriminators are signed 16-bit values.
   dump's sample-lost flag is set.
 - DLL: with magnitudes me of (IE, QE) and ml of (IL, QL) in pilot mode,
   num = me - ml and den = me + ml, ed = 0 for den = 0 and otherwise
-  sign(num) x min(floor(|num| 2^15 / den), 32767).
+  sign(num) x min(floor(abs(num) 2^15 / den), 32767).
 
 Filters
 -------
@@ -600,8 +600,8 @@ the raw sums, and k = ``FILTER_SHIFT``:
 
 - ld = ld + ((pi^2 - pq^2 - ld) >> k)
 - lp = lp + ((pi^2 + pq^2 - lp) >> k)
-- lf = lf + ((|ef| x 2^8 - lf) >> k), only when the FLL is valid, except
-  that lf = |ef| x 2^8 when the FLL is valid and lf is 0
+- lf = lf + ((abs(ef) x 2^8 - lf) >> k), only when the FLL is valid, except
+  that lf = abs(ef) x 2^8 when the FLL is valid and lf is 0
 - phase lock: ld x 256 > ``PHASE_FRACTION`` x lp
 - frequency lock: the FLL is valid and lf >> 8 < ``FREQ_LEVEL``
 - signal presence: lp > ``SIGNAL_LEVEL``

@@ -50,8 +50,7 @@ The ingress ports are listed below.
 =============================== ===== ======================= ==========================
 Port                            Dir   Type                    Meaning
 =============================== ===== ======================= ==========================
-``sample_valid_i``, ``sample_i_i``, in    as the top              port samples
-``sample_q_i``
+``sample_*_i``                  in    as the top              port samples
 ``ingress_channel_sweep_o``     out   ``sweep_t``             sample of the sweep, slot
                                                               0 to 23, registered
 ``ingress_control_count_o``     out   32 bits                 sample counter C
@@ -102,9 +101,9 @@ Port                            Dir   Type                    Meaning
 ``channel_corr_op_o``           out   ``corr_op_t``           one correlator step a cycle
 ``loop_channel_update_i``       in    ``update_t``            loop words and their sample
 ``record_channel_stopped_i``    in    1                       pulse: STOPPED record done
-``record_channel_stopped_channel_i`` in 5 bits                its channel
+``record_channel_stopped_ch*``  in    5 bits                  its channel
 ``channel_control_state_o``     out   ``chan_state_e`` [24]   channel states
-``channel_control_generation_o`` out  8 bits [24]             generations
+``channel_control_gen*_o``      out   8 bits [24]             generations
 ``channel_control_error_o``     out   1                       pulse: update missed
 =============================== ===== ======================= ==========================
 
@@ -167,7 +166,7 @@ Port                            Dir   Type                    Meaning
 ``control_record_tags_i``       in    16 bits [24]            channel tags
 ``record_channel_stopped_o``    out   1                       pulse: STOPPED written or
                                                               dropped
-``record_channel_stopped_channel_o`` out 5 bits               its channel
+``record_channel_stopped_ch*``  out   5 bits                  its channel
 ``m_axis_*``                    --    as the top              record stream
 ``record_control_beats_o``      out   9 bits                  beats in the FIFO
 ``record_control_dropped_o``    out   1                       pulse: a record was dropped

@@ -41,6 +41,7 @@ Part                                 Function
                                      with drops accounted by the DROPS field
 ``dv/trk_tb/bba_trk_openloop.py``    open-loop NCO prediction for vector mode
 ``dv/trk_unit/loop/``                unit testbench of the loop processor
+``dv/trk_unit/corr/``                unit testbench of the correlators
 ==================================== ==========================================
 
 Models
@@ -102,7 +103,11 @@ random       random APB, backpressure and traffic on three fixed seeds
 The loop processor's unit test (``make test-trk-unit-loop``) drives random
 and directed dump entries, STOPPED entries, profile changes during updates,
 record backpressure and a reset in mid-update, and compares every update,
-record, status and change output with the model's ``loop_update``.
+record, status and change output with the model's ``loop_update``. The
+correlators' unit test (``make test-trk-unit-corr``) plays one op per cycle
+from its harness and clips each of the six sums both ways, which takes over a
+million cycles, and checks every queue entry against a saturating reference
+written from the specification.
 
 Loop targets
 ============
@@ -121,6 +126,7 @@ Not covered
 
 The counter wrap of the timestamps is not reached in simulation, because the
 sample counter counts only samples and reaching 2^32 takes days of simulated
-time. Accumulator saturation is not reached by a top-level test, because
-clipping a 26-bit sum needs about 1.2 million coherent samples in one
-integration. Both rules are checked on the model alone.
+time, so it is checked on the model alone. Accumulator saturation is not
+reached by a top-level test, because clipping a 26-bit sum needs about 1.2
+million coherent samples in one integration, so it is covered by the
+correlators' unit test and the model.

@@ -1,19 +1,29 @@
 # Brownbul-ACQ
 
-Brownbul-ACQ is a frequency-parallel GNSS acquisition engine in SystemVerilog.
-It searches 384 code-phase hypotheses at half-chip spacing on a live
-16.368 Msps complex sample stream, with a 16- or 32-point FFT Doppler search
-and noncoherent dwells of up to 64 segments, and reports each job on a 64-bit
-AXI4-Stream. It runs on one 392.832 MHz clock, so every input sample gets a
-24-cycle sweep over the 384 hypotheses. The algorithm is the modified parallel
-frequency acquisition of *Parallel Frequency Acquisition Algorithm for BeiDou
-Software Receiver Based on Coherent Downsampling* (section 3).
+Brownbul-ACQ is a family of GNSS receiver blocks in SystemVerilog that share
+one 392.832 MHz clock and a live 16.368 Msps complex sample stream of 4-bit I
+and Q, so every input sample gets a 24-cycle sweep. Each block is used alone,
+with its own top, registers, specification and tests.
 
-This is release 1.0. Every feature is built, the ID register reports version
-0x10, and both builds are placed and routed on ASAP7 at 392.832 MHz with their
-routed netlists proved equal to the RTL.
+- The acquisition engine (`bba_top`) searches 384 code-phase hypotheses at
+  half-chip spacing with a 16- or 32-point FFT Doppler search and noncoherent
+  dwells of up to 64 segments, and reports each job on a 64-bit AXI4-Stream.
+  The algorithm is the modified parallel frequency acquisition of *Parallel
+  Frequency Acquisition Algorithm for BeiDou Software Receiver Based on
+  Coherent Downsampling* (section 3). It is release 1.0: every feature is
+  built, the ID register reports version 0x10, and both builds are placed and
+  routed on ASAP7 at 392.832 MHz with their routed netlists proved equal to
+  the RTL.
+- The tracking channel bank (`bba_trk_top`) tracks up to 24 signals, each
+  with its own carrier and code NCOs, early, prompt and late correlators and
+  an FLL-assisted PLL and a DLL closed in hardware, with vector-tracking
+  aiding and open-loop measurement. Its ID register reports version 0x01. It
+  is built, tested bit-exact against its model and synthesized, and its
+  layout is not done yet (see the known issues).
 
-## Block diagram
+# Acquisition engine
+
+## Acquisition block diagram
 
 ```
  samples  +-----------+ 6b cplx +------------+ 16 x 24b/cyc +-------------+ 1 pt/cyc +---------+
@@ -28,7 +38,7 @@ routed netlists proved equal to the RTL.
                                                                        +--------------------------+
 ```
 
-## Features
+## Acquisition features
 
 - Code wipe-off against eight software-loaded replica codes of 127 to 2,046
   chips, with a 32-bit fractional code NCO and a window that wraps across the
@@ -56,56 +66,7 @@ specified in `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, the design review in `doc/design_review.rst` and
 the C register header is `include/bba_regs.h`.
 
-## Layout
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | the design, one folder per unit, with `.f` file lists (`bba_rtl.f` for synthesis, `bba_sim.f` with checkers and macro models) |
-| `dv/model/` | bit-exact fixed-point model, NumPy float model and stimulus generators |
-| `dv/tb/`, `dv/tests/` | cocotb testbench and top-level tests |
-| `dv/unit/` | unit testbenches of the FFT and the detector sweep |
-| `dv/gl/` | reset testbench of the synthesized netlist |
-| `doc/` | specification, microarchitecture and design review |
-| `syn/` | constraints and the synthesis summary script |
-| `pnr/` | layout settings of both builds for the stock OpenROAD flow, its hooks and the layout report reader |
-| `scripts/` | generators of the two constant tables |
-| `tools/` | everything that names the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
-
-## Building and testing
-
-The test command is:
-
-```
-make ci
-```
-
-It runs these targets:
-
-| Target | What it runs |
-|---|---|
-| `lint` | Verilator `-Wall` and slang on both builds, every waiver in `rtl/lint/verilator.vlt` with its reason |
-| `elab` | the synthesis tool's elaboration checks on both builds, refusing latches, loops, undriven and multiply driven nets |
-| `test` | the model's own checks, the FFT and detector-sweep unit testbenches, and eleven top-level test modules on both builds, every run from a random initial state with assertions on |
-| `coverage` | the top-level modules under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt`) |
-| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`) |
-| `mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.csv`, each on its own copy against its test |
-
-The testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
-installs them, runs `make -j ci` and closes with the total of the cocotb
-tests. The test plan is `doc/verification.rst`.
-
-Targets outside CI:
-
-| Target | What it runs |
-|---|---|
-| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour |
-| `make synth` | synthesis of both builds for ASAP7 at the slow corner, about 3 minutes |
-| `make pnr` | layout of both builds under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes each |
-| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute each (`make eq-synth` for the synthesized netlists) |
-| `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`) |
-| `make test-top-<module>`, `make test-stripped-<module>` | one top-level test module |
-
-## Measured results
+## Acquisition measured results
 
 Each figure names the target that measured it.
 
@@ -150,7 +111,135 @@ quarter bin, 26.48 against 26.18 dB at half a bin and 28.47 against 28.62 dB
 at -3.3 bins, all within the 1 dB budget. The same target found 60 of 60 weak
 peaks at half a bin from a zero carrier word within 0.3 dB of the float model.
 
+# Tracking channel bank
+
+## Tracking block diagram
+
+```
+ samples  +---------+ sample  +-----------------------+ E,P,L  +----------------+ records +--------+
+ -------->| ingress |-------->| channel pipeline      |------->| loop processor |-------->| record |--> AXI4-S
+ 4b I/Q   | FIFO,   | held 24 | carrier NCO, mix,     | dumps  | CORDIC, loop   |         | FIFO   |
+          | counter | cycles  | code NCO, E/P/L, acc  |        | filters, locks |         +--------+
+          +---------+         +-----------------------+        +----------------+
+                                 ^ chips      ^ loop words and their sample |
+ APB4 ---> registers ---->+-------------+     +-----------------------------'
+ irq  <--- channel table  | code store  |
+                          +-------------+
+```
+
+## Tracking features
+
+- 24 channels on one 24-cycle sweep per sample, each with a 32-bit carrier
+  NCO ramped by a Doppler-rate word, a 32-bit cycle count, the acquisition
+  engine's quarter-wave table and 6-bit mix, and a code NCO with a chip index,
+  a 32-bit fraction and carrier aiding through a code-to-carrier ratio.
+- 32 code slots of up to 2,048 chips in one 256 x 256 macro with per-slot
+  code length (127 to 2,046) and secondary code (1 to 32 chips), a four-chip
+  window per channel and one fetch per channel in its own cycle.
+- Early, prompt and late complex accumulators of 26 bits that saturate and
+  flag it, dumps every N = 1 to 20 code periods on epoch counts that are
+  multiples of N, and a 48-entry dump queue.
+- A loop processor with a pipelined 16-step CORDIC, two- and four-quadrant
+  PLL and FLL discriminators, a normalized early-minus-late DLL, a third-order
+  PLL with second-order FLL assist and a second-order DLL, four loop profiles
+  committed in one write, phase, frequency and signal lock detectors, and a
+  pull-in and lock stage machine with a forced stage.
+- Aiding commits with a timestamp and vector mode with either loop open.
+  Updates, starts, stops and aiding all take effect on stated sample numbers,
+  so every record is predictable from the port.
+- Self-framing records of 10 beats (2 for STOPPED) in a 256-beat record FIFO,
+  with per-channel sequence numbers, generations and drop counts. The
+  channels never wait for the stream.
+
+The ports, registers, record format and the bit-exact processing are
+specified in `doc/tracking_interface.rst`. The unit contracts are in
+`doc/tracking_microarchitecture.rst`, the proofs in `doc/tracking_formal.rst`,
+the test plan in `doc/tracking_verification.rst` and the C register header is
+`include/bba_trk_regs.h`.
+
+## Tracking measured results
+
+Each figure names the target that measured it. The loop targets are those of
+the tracking plan. Their long runs are made on the bit-exact model, and the
+RTL's records equal the model's bit for bit in every top-level test.
+
+| Figure | Target | Result |
+|---|---|---|
+| records against the fixed-point model | `make test-trk-<module>` (`make test`) | bit-exact in every record of the ten top-level modules and of the five-channel build |
+| 24 channels dumping on one sample at a code word of 2^30, APB load of another slot | `make test-trk-many` | bit-exact, no lost sample, code store access waited at most 29 cycles (bound 128) |
+| noiseless pull-in from 0.2/T at 45 degrees | `make test-trk-track` | lock stage from dump 142 (data) and 143 (pilot), held to the end |
+| loop update, pop to update in effect (limit 512 cycles, one per 64) | `make test-trk-unit-loop` | 42 cycles, an entry waits at most 51 cycles |
+| PLL phase jitter at 40 dB-Hz, T = 1 ms, against theory (within 25%) | `make model-targets` | 0.00542 against 0.00527 cycles (ratio 1.028), 16 seeds x 5,800 dumps |
+| DLL code jitter at 40 dB-Hz, T = 1 ms (within 25%) | `make model-targets` | 0.01046 against 0.01113 chips (ratio 0.939) |
+| quantization loss, measured against the stated 0.104 dB | `make model-targets` | 0.112 dB |
+| FLL pull-in from 0.2/T at 40 dB-Hz, 20 seeds (within 300 dumps) | `make model-targets` | lock stage with phase lock after 128 to 267 dumps |
+| 5 Hz PLL through a 4 g step at 40 dB-Hz with aiding every 20 ms | `make model-targets` | lock stage held, largest phase excursion 0.041 cycle in 6 runs; every unaided run lost the stage |
+| vector mode: NCO words equal to the aiding, discriminators bit-exact | `make model-targets` | 0 mismatches in 2,000 dumps |
+| measurements on a noiseless signal in lock (0.01 chip, 0.02 cycle) | `make model-targets` | code 0.00793 chip, carrier 0.00384 cycle, 6 seeds |
+| RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-trk` (`make coverage`) | 99.3% of lines, 99.1% of branches, 47 of 47 cover points |
+| deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-trk` (`make mutants`) | 30 rows: 25 killed, 4 proved equivalent, 1 waived with its reason; 2 drawn rows that did not build were replaced |
+| formal properties at three channels | `make formal-trk` | one outcome per record proved, sample order bounded to 40 cycles, record order to 20 cycles, update latency not proved (`doc/tracking_formal.rst`) |
+| synthesis | `make synth-trk` | 188,236 cells, 45,016 flops, 16 macros, worst slack +342.4 ps at 2,546 ps |
+
+# Building, testing and known issues
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the acquisition engine, one folder per unit, with `.f` file lists (`bba_rtl.f` for synthesis, `bba_sim.f` with checkers and macro models) |
+| `rtl/trk/` | the tracking bank, one folder per unit, with `bba_trk_rtl.f` and `bba_trk_sim.f` |
+| `dv/model/` | bit-exact fixed-point models, float models and stimulus generators of both blocks, with their own checks and the tracking loop targets |
+| `dv/tb/`, `dv/trk_tb/`, `dv/tests/` | cocotb testbenches and top-level tests (`test_bba_*`, `test_trk_*`) |
+| `dv/unit/`, `dv/trk_unit/` | unit testbenches of the FFT, the detector sweep, the tracking loop processor and the tracking correlators |
+| `dv/gl/` | reset testbench of the synthesized netlist |
+| `doc/` | specifications, microarchitecture, proofs, test plans and the design review of both blocks |
+| `syn/` | constraints and the synthesis summary script |
+| `pnr/` | layout settings of both builds for the stock OpenROAD flow, its hooks and the layout report reader |
+| `formal/` | SymbiYosys proofs of both blocks |
+| `scripts/` | generators of the two constant tables, the mutant draw and run, the test summary |
+| `tools/` | everything that names the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
+
+## Building and testing
+
+The test command is:
+
+```
+make ci
+```
+
+It runs these targets:
+
+| Target | What it runs |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on both acquisition builds and the tracking bank, every waiver in `rtl/lint/` with its reason |
+| `elab` | the synthesis tool's elaboration checks on the three builds, refusing latches, loops, undriven and multiply driven nets |
+| `test` | the models' own checks with the tracking loop targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds and ten tracking test modules (one also on a five-channel build), every run from a random initial state with assertions on |
+| `coverage` | the top-level modules of both blocks and the correlator unit testbench under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt` and `dv/coverage/trk_exclusions.txt`) |
+| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), and the tracking proofs that finish (`doc/tracking_formal.rst`) |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.csv` and `dv/mutants/trk_mutants.csv`, 30 of each block, each on its own copy against its test |
+
+The testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
+installs them, runs `make -j ci` and closes with the total of the cocotb
+tests. The test plans are `doc/verification.rst` and
+`doc/tracking_verification.rst`.
+
+Targets outside CI:
+
+| Target | What it runs |
+|---|---|
+| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour |
+| `make synth` | synthesis of both acquisition builds and the tracking bank (`synth-trk`) for ASAP7 at the slow corner, about 5 minutes |
+| `make model-targets` | the tracking loop and measurement targets at full size on the bit-exact model, about 10 minutes on 8 cores |
+| `make formal-trk-latency` | the tracking update-latency proof, which does not finish (known issues) |
+| `make pnr` | layout of both builds under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes each |
+| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute each (`make eq-synth` for the synthesized netlists) |
+| `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`) |
+| `make test-top-<module>`, `make test-stripped-<module>`, `make test-trk-<module>` | one top-level test module |
+
 ## Known issues
+
+Acquisition engine:
 
 - The equivalence proofs run with the checker's control rule off, because
   the library models every flip-flop as storing its complement and the rule
@@ -167,3 +256,32 @@ peaks at half a bin from a zero carrier word within 0.3 dB of the float model.
 - Coverage is measured on the default build only. Verilator 5.052 counts an
   `if` or `case` arm that ends in `return` as never hit, so a few arms that
   the tests do reach show as misses.
+
+Tracking channel bank:
+
+- Layout (`make pnr`), the equivalence of its netlists (`make eq`) and the
+  gate-level runs (`make gl`) are not built for the tracking bank yet. It is
+  synthesized only.
+- The update-latency proof (`make formal-trk-latency`) does not finish within
+  its 300 s and is left out of CI. The update deadline is argued in
+  `doc/tracking_formal.rst` from the loop processor's service time, and an
+  assertion that the internal-error pulse never fires runs in every
+  simulation. The sample-order proof is bounded to 40 cycles and the
+  record-order proof to 20 cycles, which reach the first accumulates and the
+  STOPPED records but no dump record.
+- The loop and measurement targets (jitter, pull-in over 20 seeds, the 4 g
+  step with and without aiding, vector mode and the measurement accuracy) are
+  measured on the bit-exact model only. The RTL repeats the pull-in of a
+  noiseless signal in `make test-trk-track`, bit-exact with the model, but
+  none of the statistical targets at reduced length.
+- Timestamps across the wrap of the sample counter are checked on the model
+  only, because the counter counts samples and the block would need 2^32 of
+  them.
+- The specification bounds neither when `CH_STATUS` shows the locks of an
+  update nor when `CHANGE` is set, so the tests compare those only after the
+  update has certainly landed.
+- With the plan's coefficient format (16-bit mantissa, shift 0 to 63) the
+  loop gain of one word per discriminator step is the largest, so an FLL pull
+  in from 0.2/T at the tests' 31 us integrations takes about 140 dumps. At
+  T = 1 ms the bandwidths of the plan are in range.
+
