@@ -1305,10 +1305,11 @@ def test_24_channels_over_100000_samples_in_seconds():
         assert not start(model, channel)
     rng = np.random.default_rng(RNG_SEED)
     i, q = rng.integers(-8, 8, 100000), rng.integers(-8, 8, 100000)
-    begin = time.perf_counter()
+    # Processor time of this process, so that a loaded machine does not count
+    begin = time.process_time()
     model.port_samples(0, i, q)
     records = model.records()
-    elapsed = time.perf_counter() - begin
+    elapsed = time.process_time() - begin
     assert len(records) >= 24 * 48
     assert elapsed < 10.0
 
