@@ -17,14 +17,19 @@ EQ_BUDGET_S      ?= 3600
 EQ_PLATFORM      ?= $(FLOW_HOME)/platforms/asap7
 EQ_CLOCK         := clk_i
 
+# Design under proof, which the tracking targets below change
+EQ_TOP            = $(SYNTH_TOP)
+EQ_RTL_F          = $(RTL_F)
+EQ_MACROS         = $(SYNTH_MACROS)
+
 # Libraries of synthesis: slow corner and RVT, then the macros
 EQ_LIB_DIR        = $(EQ_PLATFORM)/lib/NLDM
 EQ_CELL_LIBS      = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(EQ_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
-EQ_MACRO_LIBS     = $(foreach macro,$(SYNTH_MACROS),$(EQ_LIB_DIR)/$(macro).lib)
+EQ_MACRO_LIBS     = $(foreach macro,$(EQ_MACROS),$(EQ_LIB_DIR)/$(macro).lib)
 
 # Netlists under proof
 eq_synth_netlist  = $(SYNTH_DIR)/$(1)/netlist.v
-eq_routed_results = $(LAYOUT_DIR)/$(1)/results/asap7/$(SYNTH_TOP)/base
+eq_routed_results = $(LAYOUT_DIR)/$(1)/results/asap7/$(EQ_TOP)/base
 eq_routed_netlist = $(call eq_routed_results,$(1))/6_final.v
 
 # =============================================================================
@@ -44,21 +49,21 @@ define eq_prove
 	mkdir -p $(EQ_DIR)/$(1)/in
 
 	@# Reference, netlist and hints one folder below the job
-	$(GATESYN) ref --top $(SYNTH_TOP) $(addprefix --lib ,$(EQ_MACRO_LIBS)) \
+	$(GATESYN) ref --top $(EQ_TOP) $(addprefix --lib ,$(EQ_MACRO_LIBS)) \
 	  $(addprefix -G ,$(SYNTH_PARAMS_$(2))) -o $(EQ_DIR)/$(1)/in/ref.v \
-	  --findings $(EQ_DIR)/$(1)/in/findings.txt -f $(RTL_F) \
+	  --findings $(EQ_DIR)/$(1)/in/findings.txt -f $(EQ_RTL_F) \
 	  > $(EQ_DIR)/$(1)/ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/$(1)/ref.log; exit 1; }
 	cp $(3) $(EQ_DIR)/$(1)/in/netlist.v
 	cp -r $(SYNTH_DIR)/$(2)/stages $(EQ_DIR)/$(1)/in/stages
 	$(GATESYN) counts $(addprefix --lib ,$(EQ_CELL_LIBS)) $(addprefix --macro-lib ,$(EQ_MACRO_LIBS)) \
-	  --top $(SYNTH_TOP) -o $(EQ_DIR)/$(1)/cells.txt $(EQ_DIR)/$(1)/in/netlist.v \
+	  --top $(EQ_TOP) -o $(EQ_DIR)/$(1)/cells.txt $(EQ_DIR)/$(1)/in/netlist.v \
 	  > $(EQ_DIR)/$(1)/counts.log 2>&1 || { tail -n 20 $(EQ_DIR)/$(1)/counts.log; exit 1; }
 	@changed=$$(find rtl -newer $(SYNTH_DIR)/$(2)/netlist.v \( -name '*.sv' -o -name '*.f' \) | head -n 3); \
 	  if [ -n "$$changed" ]; then echo "$@: RTL newer than synthesis:" $$changed; fi
 
 	@# Job file
 	libraries=$$(printf "'%s', " $(abspath $(EQ_CELL_LIBS) $(EQ_MACRO_LIBS)) | sed 's/, $$//'); \
-	sed -e 's|@TOP@|$(SYNTH_TOP)|g' -e "s|@LIBERTY@|$$libraries|" -e 's|@CLOCK@|$(EQ_CLOCK)|' \
+	sed -e 's|@TOP@|$(EQ_TOP)|g' -e "s|@LIBERTY@|$$libraries|" -e 's|@CLOCK@|$(EQ_CLOCK)|' \
 	  -e 's|@THREADS@|$(EQ_THREADS)|' -e 's|@BUDGET@|$(EQ_BUDGET_S)|' \
 	  tools/eq_job.yaml > $(EQ_DIR)/$(1)/job.yaml
 
@@ -68,7 +73,7 @@ define eq_prove
 	( cd -P $(EQ_DIR)/$(1) && $(EQCHECK) --config job.yaml > eqcheck.out 2>&1 ); \
 	status=$$?; echo $$status > $(EQ_DIR)/$(1)/status; \
 	echo "$@: $$(( $$(date +%s) - start )) s, exit $$status"
-	@$(PYTHON) tools/eq_summary.py --label "$(SYNTH_TOP) $(1)" --netlist $(3) \
+	@$(PYTHON) tools/eq_summary.py --label "$(EQ_TOP) $(1)" --netlist $(3) \
 	  --cells $(EQ_DIR)/$(1)/cells.txt --report $(EQ_DIR)/$(1)/report.json \
 	  --findings $(EQ_DIR)/$(1)/in/findings.txt --status $(EQ_DIR)/$(1)/status \
 	  > $(EQ_DIR)/$(1)/summary.txt; status=$$?; cat $(EQ_DIR)/$(1)/summary.txt; exit $$status
@@ -77,20 +82,24 @@ endef
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: eq eq-default eq-stripped eq-synth eq-synth-default eq-synth-stripped
+.PHONY: eq eq-default eq-stripped eq-trk eq-synth eq-synth-default eq-synth-stripped eq-synth-trk
 
 # Each proof takes EQ_THREADS cores and some 4 GB, so they run one at a time
 .NOTPARALLEL: eq eq-synth
 
-eq: eq-default eq-stripped
+eq: eq-default eq-stripped eq-trk
 
-eq-synth: eq-synth-default eq-synth-stripped
+eq-synth: eq-synth-default eq-synth-stripped eq-synth-trk
 
-eq-synth-default eq-synth-stripped: eq-synth-%:
+eq-trk eq-synth-trk: EQ_TOP = $(SYNTH_TRK_TOP)
+eq-trk eq-synth-trk: EQ_RTL_F = $(SYNTH_TRK_F)
+eq-trk eq-synth-trk: EQ_MACROS = $(SYNTH_TRK_MACROS)
+
+eq-synth-default eq-synth-stripped eq-synth-trk: eq-synth-%:
 	$(call eq_prove,synth-$*,$*,$(call eq_synth_netlist,$*))
 
 # The router's input should be this build's synthesized netlist
-eq-default eq-stripped: eq-%:
+eq-default eq-stripped eq-trk: eq-%:
 	@if [ -f $(call eq_routed_results,$*)/1_2_yosys.v ] && [ -f $(call eq_synth_netlist,$*) ] && \
 	  ! cmp -s $(call eq_routed_results,$*)/1_2_yosys.v $(call eq_synth_netlist,$*); then \
 	  echo "eq-$*: layout input differs from $(call eq_synth_netlist,$*), hints may guide less"; fi

@@ -18,36 +18,51 @@ LAYOUT_PLATFORM   := asap7
 LAYOUT_DESIGN     := bba_top
 LAYOUT_VARIANT    := base
 
-# Results of one build, as the flow lays them out under its WORK_HOME
+# Tracking bank, with its own settings and the same SDC
+LAYOUT_TRK_CONFIG := $(CURDIR)/pnr/trk_config.mk
+LAYOUT_TRK_DESIGN := bba_trk_top
+
+# Results of one build, as the flow lays them out under its WORK_HOME:
+# $(1) build, $(2) design
 layout_work       =  $(abspath $(LAYOUT_DIR))/$(1)
-layout_results    =  $(call layout_work,$(1))/results/$(LAYOUT_PLATFORM)/$(LAYOUT_DESIGN)/$(LAYOUT_VARIANT)
+layout_results    =  $(call layout_work,$(1))/results/$(LAYOUT_PLATFORM)/$(or $(2),$(LAYOUT_DESIGN))/$(LAYOUT_VARIANT)
+
+# =============================================================================
+# One layout: $(1) build, $(2) settings, $(3) design, $(4) netlist
+# =============================================================================
+# The netlist and SDC go in as the flow's synthesis results, and -o keeps the
+# flow from making them again with its own synthesis.
+define layout_flow
+	@test -f $(FLOW_HOME)/Makefile || \
+	  { echo "pnr: no flow at '$(FLOW_HOME)' (set FLOW_HOME)"; exit 1; }
+	rm -rf $(call layout_work,$(1))
+	mkdir -p $(call layout_results,$(1),$(3))
+	cp $(4) $(call layout_results,$(1),$(3))/1_2_yosys.v
+	cp $(LAYOUT_SDC) $(call layout_results,$(1),$(3))/1_2_yosys.sdc
+	@echo "pnr-$(1): log in $(call layout_work,$(1))/flow.log"
+	@start=$$(date +%s); \
+	env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile finish \
+	  DESIGN_CONFIG=$(2) WORK_HOME=$(call layout_work,$(1)) FLOW_VARIANT=$(LAYOUT_VARIANT) \
+	  SYNTH_NETLIST_FILES=$(abspath $(4)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(LAYOUT_CORES) \
+	  -o $(call layout_results,$(1),$(3))/1_2_yosys.v -o $(call layout_results,$(1),$(3))/1_2_yosys.sdc \
+	  > $(call layout_work,$(1))/flow.log 2>&1; \
+	status=$$?; echo "pnr-$(1): $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 30 $(call layout_work,$(1))/flow.log; exit 1; fi
+	@$(PYTHON) pnr/pnr_report.py --label "$(3) $(1)" --flow-dir $(call layout_work,$(1)) \
+	  --platform $(LAYOUT_PLATFORM) --design $(3) --variant $(LAYOUT_VARIANT) \
+	  > $(call layout_work,$(1))/summary.txt; status=$$?; cat $(call layout_work,$(1))/summary.txt; exit $$status
+endef
 
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: pnr pnr-default pnr-stripped
+.PHONY: pnr pnr-default pnr-stripped pnr-trk
 
-pnr: pnr-default pnr-stripped
+pnr: pnr-default pnr-stripped pnr-trk
 
-# The netlist and SDC go in as the flow's synthesis results, and -o keeps the
-# flow from making them again with its own synthesis.
 pnr-default pnr-stripped: pnr-%: $(SYNTH_DIR)/%/netlist.v
-	@test -f $(FLOW_HOME)/Makefile || \
-	  { echo "pnr: no flow at '$(FLOW_HOME)' (set FLOW_HOME)"; exit 1; }
-	rm -rf $(call layout_work,$*)
-	mkdir -p $(call layout_results,$*)
-	cp $< $(call layout_results,$*)/1_2_yosys.v
-	cp $(LAYOUT_SDC) $(call layout_results,$*)/1_2_yosys.sdc
-	@echo "pnr-$*: log in $(call layout_work,$*)/flow.log"
-	@start=$$(date +%s); \
-	env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile finish \
-	  DESIGN_CONFIG=$(LAYOUT_CONFIG) WORK_HOME=$(call layout_work,$*) FLOW_VARIANT=$(LAYOUT_VARIANT) \
-	  SYNTH_NETLIST_FILES=$(abspath $<) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(LAYOUT_CORES) \
-	  -o $(call layout_results,$*)/1_2_yosys.v -o $(call layout_results,$*)/1_2_yosys.sdc \
-	  > $(call layout_work,$*)/flow.log 2>&1; \
-	status=$$?; echo "pnr-$*: $$(( $$(date +%s) - start )) s, exit $$status"; \
-	if [ $$status -ne 0 ]; then tail -n 30 $(call layout_work,$*)/flow.log; exit 1; fi
-	@$(PYTHON) pnr/pnr_report.py --label "$(LAYOUT_DESIGN) $*" --flow-dir $(call layout_work,$*) \
-	  --platform $(LAYOUT_PLATFORM) --design $(LAYOUT_DESIGN) --variant $(LAYOUT_VARIANT) \
-	  > $(call layout_work,$*)/summary.txt; status=$$?; cat $(call layout_work,$*)/summary.txt; exit $$status
+	$(call layout_flow,$*,$(LAYOUT_CONFIG),$(LAYOUT_DESIGN),$<)
+
+pnr-trk: $(SYNTH_DIR)/trk/netlist.v
+	$(call layout_flow,trk,$(LAYOUT_TRK_CONFIG),$(LAYOUT_TRK_DESIGN),$<)

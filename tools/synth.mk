@@ -33,7 +33,10 @@ SYNTH_MACRO_USE  := 19
 SYNTH_PARAMS_default  :=
 SYNTH_PARAMS_stripped := SecondaryEnable=0 DopplerRateEnable=0 NeighborhoodEnable=0
 
-# Tracking channel bank, one build with the same constraints
+# Tracking channel bank, one build with the same constraints. A second run
+# keeps the unit borders to count the cells of each unit, since the flat
+# netlist names only flops and macros by their unit. It costs about 0.5% in
+# cells, so the layout takes the flat netlist.
 SYNTH_TRK_TOP       ?= bba_trk_top
 SYNTH_TRK_F         ?= rtl/trk/bba_trk_rtl.f
 SYNTH_TRK_UNITS     ?= u_ingress u_code_store u_channel u_correlator u_loop u_record u_control
@@ -89,12 +92,23 @@ synth-trk:
 	  > $(SYNTH_DIR)/trk/synth.log 2>&1; \
 	status=$$?; echo "synth-trk: $$(( $$(date +%s) - start )) s, exit $$status"; \
 	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/trk/synth.log; exit 1; fi
+	@echo "synth-trk: unit run, log in $(SYNTH_DIR)/trk/units/synth.log"
+	@mkdir -p $(SYNTH_DIR)/trk/units
+	@start=$$(date +%s); \
+	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_TRK_TOP) -filelist $(SYNTH_TRK_F) -sdc $(SYNTH_SDC) \
+	  -out $(SYNTH_DIR)/trk/units -platform $(SYNTH_PLATFORM) \
+	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
+	  -units "$(SYNTH_TRK_UNITS)" $(addprefix -macro ,$(SYNTH_TRK_MACROS)) -keep_units 1 \
+	  > $(SYNTH_DIR)/trk/units/synth.log 2>&1; \
+	status=$$?; echo "synth-trk: unit run $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/trk/units/synth.log; exit 1; fi
 	@$(PYTHON) syn/synth_report.py --label "$(SYNTH_TRK_TOP)" \
 	  --results $(SYNTH_DIR)/trk/results.txt --estimate $(SYNTH_DIR)/trk/estimate.txt \
 	  --cells $(SYNTH_DIR)/trk/cells.txt \
 	  --endpoints $(SYNTH_DIR)/trk/endpoints.txt --paths $(SYNTH_DIR)/trk/paths.txt \
 	  --unit-paths $(SYNTH_DIR)/trk/unit_paths.txt --units $(SYNTH_TRK_UNITS) \
 	  --netlist $(SYNTH_DIR)/trk/netlist.v \
+	  --unit-netlist $(SYNTH_DIR)/trk/units/netlist.v --unit-results $(SYNTH_DIR)/trk/units/results.txt \
 	  $(addprefix --macro ,$(SYNTH_TRK_MACROS)) --expect-macros $(SYNTH_TRK_MACRO_USE) \
 	  > $(SYNTH_DIR)/trk/summary.txt; status=$$?; cat $(SYNTH_DIR)/trk/summary.txt; exit $$status
 

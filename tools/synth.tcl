@@ -6,7 +6,7 @@
 # Arguments
 # =============================================================================
 # Words come in "-name value" pairs, and -param and -macro may repeat
-array set option {-threads 2 -param {} -macro {} -paths 1000 -units {} -effort medium -goal balanced}
+array set option {-threads 2 -param {} -macro {} -paths 1000 -units {} -effort medium -goal balanced -keep_units 0}
 foreach {name value} $argv {
   if {$name in {-param -macro}} {
     lappend option($name) $value
@@ -84,6 +84,12 @@ foreach param $option(-param) {
 }
 read_rtl {*}$rtl_options {*}[read_filelist $option(-filelist)]
 
+# Module borders kept only to name each cell by its instance path. Logic is
+# still optimized across them.
+if {$option(-keep_units)} {
+  set_keep_hierarchy -all -across
+}
+
 set_reset_inputs rst_ni
 set_design_rules -same_polarity -no_loops
 set_thread_count $option(-threads)
@@ -97,7 +103,11 @@ synthesize -goal $option(-goal) -effort $option(-effort) -removed $out/removed.t
 # =============================================================================
 # Results
 # =============================================================================
-write_netlist $out/netlist.v
+if {$option(-keep_units)} {
+  write_netlist -flat -paths $out/netlist.v
+} else {
+  write_netlist $out/netlist.v
+}
 report_results > $out/results.txt
 report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
