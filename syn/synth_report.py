@@ -2,7 +2,7 @@
 # =============================================================================
 # synth_report.py : synthesis timing and area summary per unit
 # =============================================================================
-# Formats read: results as "name value" lines; layout estimate as "Module M: period P, ..." and "Path from PIN to PIN: ..., slack S" lines; cell usage as "count area cell" rows; endpoints as "Endpoint PIN, slack S, from PIN"; paths as blocks of "Endpoint PIN, slack S", "Startpoint PIN, ...", stage rows "... PIN -> PIN (CELL) NET" and "S slack (met|violated)"; netlist as instance rows "CELL NAME (", where flop and macro names start with their unit's instance.
+# Formats read: results as "name value" lines; layout estimate as "Module M: period P, ..." and "Path from PIN to PIN: ..., slack S" lines; cell usage as "count area cell" rows; endpoints as "Endpoint PIN, slack S, from PIN"; paths as blocks of "Endpoint PIN, slack S", "Startpoint PIN, ...", stage rows "... PIN -> PIN (CELL) NET" and "S slack (met|violated)"; netlist as instance rows "CELL NAME (", where flop and macro names start with their unit's instance; the unit netlist, of a run with the unit borders kept and written flat with paths, names every cell so.
 
 import argparse
 import re
@@ -59,6 +59,7 @@ class Unit:
     endpoints: int = 0
     flops: int = 0
     macros: int = 0
+    cells: int = 0
     path: TimedPath | None = None
 
 
@@ -241,6 +242,41 @@ def read_netlist(path, units, macros, table):
     return cells, flops, macro_total
 
 
+def read_unit_netlist(path, units, macros):
+    counts = {name: [0, 0, 0] for name in units + ["top"]}
+    for line in lines_of(path):
+        match = NETLIST_CELL.match(line)
+        if not match:
+            continue
+        kind, name = match.groups()
+        head = name.split(".", 1)[0] if "." in name else ""
+        row = counts[head if head in units else "top"]
+        row[0] += 1
+        if FLOP_CELL.match(kind):
+            row[1] += 1
+        elif kind in macros:
+            row[2] += 1
+    return counts
+
+
+# Cells of each unit come from a second run whose netlist names every cell by
+# its unit. That run must hold the same flops and macros in every unit as the
+# netlist under report, or its grouping does not describe this netlist.
+def add_unit_cells(path, results, units, macros, table):
+    counts = read_unit_netlist(path, units, macros)
+    total = int(read_results(results)["cells"])
+    counted = sum(row[0] for row in counts.values())
+    if counted != total:
+        raise ReportError(f"{path}: {counted} cells, its results say {total}")
+    for name, (cells, flops, macro_count) in counts.items():
+        unit = table[name]
+        if (flops, macro_count) != (unit.flops, unit.macros):
+            raise ReportError(f"{path}: {name} holds {flops} flops and {macro_count} macros, "
+                              f"against {unit.flops} and {unit.macros} in the netlist under report")
+        unit.cells = cells
+    return total
+
+
 # =============================================================================
 # Summary
 # =============================================================================
@@ -256,6 +292,8 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--macro", action="append", default=[])
     parser.add_argument("--netlist", help="count flops and macros of each unit")
+    parser.add_argument("--unit-netlist", help="netlist of a run with the unit borders kept, to count the cells of each unit")
+    parser.add_argument("--unit-results", help="results of that run")
     parser.add_argument("--expect-macros", type=int)
     parser.add_argument("--top", type=int, default=10)
     args = parser.parse_args()
@@ -273,6 +311,11 @@ def main():
             units[name].path = worst
         if args.netlist:
             counted = read_netlist(args.netlist, args.units, args.macro, units)
+        unit_total = None
+        if args.unit_netlist:
+            if not (args.netlist and args.unit_results):
+                raise ReportError("--unit-netlist needs --netlist and --unit-results")
+            unit_total = add_unit_cells(args.unit_netlist, args.unit_results, args.units, args.macro, units)
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -302,18 +345,31 @@ def main():
 
     # Units
     counts_head = f" {'flops':>7} {'macros':>6}" if args.netlist else ""
+    if unit_total is not None:
+        counts_head = f" {'cells':>7}" + counts_head
     print(f"  {'unit':<15}{counts_head} {'worst ps':>9} {'failing':>8} {'ends':>7} {'depth':>6}  worst path")
     for name in args.units + ["ports", "top"]:
         unit = units[name]
+        unit_counts = f" {unit.flops:>7} {unit.macros:>6}" if args.netlist else ""
+        if unit_total is not None:
+            unit_counts = f" {unit.cells:>7}" + unit_counts
         if unit.endpoints == 0:
             if name in args.units:
                 print(f"synth_report: unit {name} has no timed endpoint", file=sys.stderr)
                 return 1
+            # Cells outside every unit are listed even where none ends a timed path
+            if name == "top" and unit.cells:
+                print(f"  {name:<15}{unit_counts} {'-':>9} {'-':>8} {0:>7} {'-':>6}  -")
             continue
         depth = f"{unit.path.depth:>6}" if unit.path else f"{'-':>6}"
         route = f"{unit.path.start} -> {unit.path.end}" if unit.path else "-"
-        unit_counts = f" {unit.flops:>7} {unit.macros:>6}" if args.netlist else ""
         print(f"  {name:<15}{unit_counts} {unit.worst:>9.1f} {unit.failing:>8} {unit.endpoints:>7} {depth}  {route}")
+    if unit_total is not None:
+        print()
+        print("  Cells per unit come from a second run that keeps the unit borders but optimizes")
+        print(f"  across them. It has {unit_total} cells, {unit_total - total:+d} against the netlist above, and the")
+        print("  same flops and macros in every unit. The top row holds the reset synchronizer and")
+        print("  the cells that the run leaves outside every unit.")
     print()
 
     # Failing paths
