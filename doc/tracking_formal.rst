@@ -22,30 +22,29 @@ assertions. The same properties are written as concurrent assertions in
 
 ``make formal-trk`` runs every task below, and each task has a target of its
 own. A task fails on any result other than a pass, and each stops after 300 s,
-which counts as a failure. CI runs ``make formal-trk-ci``, which leaves out the
-latency task because it does not finish.
+which counts as a failure. CI runs ``make formal-trk-ci``, which runs every task.
 
 Results
 =======
 
-The results below were measured on two cores of the build machine, with two
-tasks running side by side.
+The results below were measured on the shared build machine under load, with
+two tasks running side by side.
 
-=============== ============================ ======= ======= ============ ========= ========
-Property        Harness                      Task    Engine  Result       Depth     Run time
-=============== ============================ ======= ======= ============ ========= ========
-Sample order    ``bba_trk_formal_samples``   bmc     BMC     passed       40 cycles 87 s
-Record order    ``bba_trk_formal_records``   order   BMC     passed       20 cycles 39 s
-One outcome     ``bba_trk_formal_records``   outcome PDR     proved       unbounded 15 s
-Update latency  ``bba_trk_formal_records``   latency PDR     not proved   none      300 s
-=============== ============================ ======= ======= ============ ========= ========
+=============== ============================ ======= =========== ====== ========= ========
+Property        Harness                      Task    Engine      Result Depth     Run time
+=============== ============================ ======= =========== ====== ========= ========
+Sample order    ``bba_trk_formal_samples``   bmc     BMC         passed 40 cycles 87 s
+Record order    ``bba_trk_formal_records``   order   k-induction proved unbounded 101 s
+One outcome     ``bba_trk_formal_records``   outcome PDR         proved unbounded 23 s
+Update latency  ``bba_trk_formal_records``   latency k-induction proved unbounded 21 s
+Queue wait      ``bba_trk_formal_records``   wait    k-induction proved unbounded 143 s
+=============== ============================ ======= =========== ====== ========= ========
 
-The bounded results are weak. A depth of 40 cycles reaches the first
-accumulate of a channel started in its first sweeps, and a depth of 20 cycles
-reaches STOPPED records but no dump record, because a dump record leaves the
-loop processor 42 cycles after its pop. PDR did not converge in 300 s on
-the sample order harness, the record order properties or the update latency
-property. The latency task therefore fails, and it stays in the set.
+The sample order result is weak. A depth of 40 cycles reaches the first
+accumulate of a channel started in its first sweeps, and PDR did not converge
+in 300 s on that harness. The k-induction tasks use an induction length of 2
+cycles, with Bitwuzla for the record order and the queue wait and Yices for
+the update latency. A task that ends in any state other than proved fails.
 
 Sample order
 ============
@@ -85,6 +84,15 @@ register-file macros of the loop state and the record FIFO return free read
 data, so that no property rests on stored values. ``m_axis_tready_i`` and the
 profiles are free.
 
+The outputs of the discriminators (with the CORDIC), the loop filters and the
+lock detectors are cut, so they take a free value in every cycle. The loop
+processor's sequence is set by its busy flag and step counter, which change
+only with a pop and with each step, and by the record slot, which waits only
+for the record unit. The cut outputs reach nothing but the loop state written
+back, the update words and the record fields. No property of this harness can
+therefore depend on them, and each one holds for any values these units
+produce.
+
 Each channel pushes at most one dump entry until its update and one STOPPED
 entry until its STOPPED record is done, and pushes nothing after a STOPPED
 entry. The harness numbers the entries of each channel in their sample field,
@@ -102,6 +110,16 @@ Assertion             Requirement
 ``a_written_whole``   a written record has 10 beats, or 2 if STOPPED
 ===================== =========================================================
 
+The record order and the queue wait are proved by k-induction. Helper assertions in
+``bba_trk_formal_records_view`` make it inductive and are proved in the same
+task. The view lists every entry on its way, oldest first: the record slot,
+the entry in the loop processor, the queue's head, spare and read in flight,
+and the RAM words between the read and write pointers. The helpers require
+that the entries of a channel carry consecutive numbers from its next record
+on, that a STOPPED entry is the last of its channel, that each channel's
+entries match the harness's count and flags, and that the queue's count and
+pointers agree.
+
 The stream side of the record FIFO is not checked here, because its data
 RAM is free. The order on the stream follows from the FIFO order checked by
 the record FIFO checker in simulation.
@@ -110,32 +128,74 @@ Update timing
 =============
 
 The internal error is raised when a channel processes sample d + 128 before
-the update of its dump at sample d has arrived. A full-length proof covers
-128 sweeps of 24 cycles and is beyond a bounded check, so the bound is
-built from the loop processor's latency and the arithmetic below.
+the update of its dump at sample d has arrived. A full-length check covers
+128 sweeps of 24 cycles, so the bound is proved in two parts at 3 channels and
+scaled to 24 channels by the arithmetic below.
 
-A dump popped at cycle t sends its update at t + 42 (step 40 is the write and
-the update register follows one cycle later). The next pop waits for the
-record slot, which the record unit empties within 11 cycles, so a dump entry
-holds the processor for at most 43 cycles and a STOPPED entry for at most 13.
-With one dump and one STOPPED entry per channel, the last dump of a sample on
-which all channels dump waits behind at most 24 dumps and 24 STOPPED entries
-in the full bank. Its update therefore arrives within 24 x 43 + 24 x 13 +
-42 = 1,386 cycles of its push. The channel reaches sample d + 128 no earlier
-than 128 sweeps after sample d, that is 3,072 cycles, less the pipeline
-depth of 8 cycles, so the margin exceeds 1,600 cycles. One dump per channel
-is outstanding, because two dumps of a channel are at least one code period of
-127 chips apart, over 500 samples at the largest code word.
+A dump popped at cycle t is written back at step 40 and sends its update one
+cycle later, at t + 42. ``a_update_latency`` watches one pop, picked freely,
+and requires the update with the entry's channel and effective sample
+d + 128 exactly 42 cycles after the pop, and none before. A helper assertion
+keeps the step counter equal to the age of the watched pop.
 
-The latency of 42 cycles is written as ``a_update_latency``. PDR did not
-prove it within 300 s, and it has not yet been run in simulation. The queue wait bound and
-the arithmetic above are argued, not proved. In simulation, the internal error
-pulse is asserted never to fire (``a_update_before_sample``).
+A dump entry holds the loop processor for 43 cycles, because the record slot
+empties one cycle after the update. A STOPPED entry holds it for at most 13
+cycles, as its record waits at most 11 cycles for the record unit. With N
+channels, an entry has ahead of it at most one entry in service and one dump
+and one STOPPED entry of every other channel. A STOPPED entry can also have
+the dump of its own channel ahead. The wait bound is
+
+    B = N x (43 + 13) + 42
+
+which is 210 cycles at 3 channels and 1,386 cycles at 24.
+
+``a_update_bound`` requires the update of a watched dump within B cycles of
+its push, and ``a_stopped_bound`` requires that the record unit accepts the
+record of a watched STOPPED entry within B cycles of its push. Both are proved
+by k-induction with a ranking value, the number of cycles the watched entry
+can still need. The helper ``h_wait_remaining`` requires that the entry's age
+plus this value stays below B, and the induction shows that the value falls
+by at least one in every cycle. For an entry still in the queue, the value is
+the sum of the terms in the table below.
+
+========================== ====================================================
+Term                       Cycles
+========================== ====================================================
+entry in service           42 - step while the loop processor is busy, or the
+                           record unit's remaining beats + 1 while the record
+                           slot is full
+each dump ahead            44
+each STOPPED entry ahead   13
+first entry of the queue   2 while it is in the RAM, 1 while it is read
+own service                42 for a dump, 11 for a STOPPED entry
+========================== ====================================================
+
+A dump ahead counts one cycle more than its service, which covers the cycle
+the queue may need to present the next entry. Once the watched dump is in the
+loop processor the value is 41 - step, and once a watched STOPPED entry is in
+the record slot it is the record unit's remaining beats.
+
+The decrease in each cycle depends on the queue, the loop processor and the
+record unit, not on N. At a push, the value is at most 57N + 1 cycles, for a
+STOPPED entry behind its own dump and one dump and one STOPPED entry of every
+other channel, and at most 57N - 12 cycles for a dump. Both stay below B for N
+up to 40, so at 24 channels an update arrives within 1,386 cycles of its push.
+The channel reaches sample d + 128 no earlier than 128 sweeps after sample d,
+that is 3,072 cycles, less the pipeline depth of 8 cycles, so the margin
+exceeds 1,600 cycles. One dump per channel is outstanding, because two dumps
+of a channel are at least one code period of 127 chips apart, over 500
+samples at the largest code word.
+
+In simulation, ``a_update_latency`` checks the latency of every popped dump,
+``a_update_wait`` and ``a_stopped_wait`` check B for the build's channel
+count, and ``a_dump_one_open`` and ``a_push_after_stopped`` check the pushes
+that B counts on. The internal error pulse is asserted never to fire
+(``a_update_before_sample``).
 
 Simulation
 ==========
 
-``bba_trk_formal_sva`` holds the three properties for every channel of the
-build. The sample check keeps a window of 64 sample numbers per channel in
+``bba_trk_formal_sva`` holds the properties for every channel of the
+build, with the wait bound B of its channel count. The sample check keeps a window of 64 sample numbers per channel in
 place of the free choice of the proof, and the record check keeps the two
 entries that each channel can have on their way.

@@ -17,6 +17,8 @@ module bba_trk_formal_sva
     input command_t                            command_i,
     input chan_state_e  [      ChannelMax-1:0] state_i,
     input corr_op_t                            op_i,
+    input logic                                push_i,
+    input queue_entry_t                        push_entry_i,
     input logic                                pop_i,
     input queue_entry_t                        pop_entry_i,
     input update_t                             update_i,
@@ -32,6 +34,11 @@ module bba_trk_formal_sva
   localparam int unsigned WindowWidth = $clog2(WindowSamples);
   localparam int unsigned UpdateLatency = int'(StepWrite) + 2;
   localparam int unsigned RecordWait = DumpBeats + 1;
+  localparam int unsigned DumpService = UpdateLatency + 1;
+  localparam int unsigned StoppedService = RecordWait + 2;
+  localparam int unsigned UpdateBound =
+      ChannelCount * (DumpService + StoppedService) + UpdateLatency;
+  localparam int unsigned WaitWidth = $clog2(UpdateBound + 1);
 
   // ===========================================================================
   // Kept samples of each run window
@@ -210,11 +217,94 @@ module bba_trk_formal_sva
       pop_i && pop_entry_i.kind == EntryDump |->
       ##UpdateLatency update_i.valid && update_i.channel == $past(
       pop_entry_i.channel, UpdateLatency
-  ));
+  ) && update_i.effective == $past(
+      pop_entry_i.info.sample, UpdateLatency
+  ) + UpdateDelay);
+
+  // Each channel has one dump waiting for its update and one STOPPED entry
+  // waiting for its record, and each is done within UpdateBound of its push.
+  logic [ChannelCount-1:0]                       dump_open_q;
+  logic [ChannelCount-1:0][SampleCountWidth-1:0] dump_sample_q;
+  logic [ChannelCount-1:0][       WaitWidth-1:0] dump_age_q;
+  logic [ChannelCount-1:0]                       stop_open_q;
+  logic [ChannelCount-1:0][       WaitWidth-1:0] stop_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dump_open_q   <= '0;
+      dump_sample_q <= '0;
+      dump_age_q    <= '0;
+      stop_open_q   <= '0;
+      stop_age_q    <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < ChannelCount; ch++) begin
+        logic push_here;
+        logic update_here;
+        logic record_here;
+
+        push_here = push_i && push_entry_i.channel == ChannelWidth'(ch);
+        update_here = update_i.valid && update_i.channel == ChannelWidth'(ch);
+        record_here = accept && record_i.channel == ChannelWidth'(ch) &&
+            record_i.kind == EntryStopped;
+
+        if (push_here && push_entry_i.kind == EntryDump) begin
+          dump_open_q[ch]   <= 1'b1;
+          dump_sample_q[ch] <= push_entry_i.info.sample;
+          dump_age_q[ch]    <= '0;
+        end else if (update_here) begin
+          dump_open_q[ch] <= 1'b0;
+        end else if (dump_open_q[ch] && dump_age_q[ch] != '1) begin
+          dump_age_q[ch] <= dump_age_q[ch] + 1'b1;
+        end
+
+        if (push_here && push_entry_i.kind == EntryStopped) begin
+          stop_open_q[ch] <= 1'b1;
+          stop_age_q[ch]  <= '0;
+        end else if (record_here) begin
+          stop_open_q[ch] <= 1'b0;
+        end else if (stop_open_q[ch] && stop_age_q[ch] != '1) begin
+          stop_age_q[ch] <= stop_age_q[ch] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < ChannelCount; ch++) begin : g_wait
+    logic push_dump;
+    logic push_stopped;
+    logic update_here;
+
+    assign push_dump = push_i && push_entry_i.channel == ChannelWidth'(ch) &&
+        push_entry_i.kind == EntryDump;
+    assign push_stopped = push_i && push_entry_i.channel == ChannelWidth'(ch) &&
+        push_entry_i.kind == EntryStopped;
+    assign update_here = update_i.valid && update_i.channel == ChannelWidth'(ch);
+
+    // The pushes that the wait bound counts on
+    a_dump_one_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_dump |-> !dump_open_q[ch]);
+
+    a_push_after_stopped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push_dump || push_stopped |-> !stop_open_q[ch]);
+
+    a_update_of_dump :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        update_here |-> dump_open_q[ch] &&
+        update_i.effective == dump_sample_q[ch] + UpdateDelay);
+
+    a_update_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dump_open_q[ch] |-> dump_age_q[ch] < WaitWidth'(UpdateBound));
+
+    a_stopped_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stop_open_q[ch] |-> stop_age_q[ch] < WaitWidth'(UpdateBound));
+  end
 
   // Fields the properties do not read
   logic unused_fields;
-  assign unused_fields = ^{command_i, op_i, pop_entry_i, update_i, record_i};
+  assign unused_fields = ^{command_i, op_i, push_entry_i, pop_entry_i, update_i, record_i};
 
   a_update_before_sample :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !error_i);

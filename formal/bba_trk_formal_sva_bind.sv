@@ -13,6 +13,8 @@ bind bba_trk_top bba_trk_formal_sva #(
     .command_i     (control_channel_command),
     .state_i       (channel_control_state),
     .op_i          (channel_corr_op),
+    .push_i        (u_correlator.push_s2),
+    .push_entry_i  (u_correlator.entry_s2),
     .pop_i         (corr_loop_valid && loop_corr_ready),
     .pop_entry_i   (corr_loop_entry),
     .update_i      (loop_channel_update),

@@ -9,12 +9,13 @@ TRK_FORMAL_BUILD := $(abspath $(BUILD))/formal_trk
 TRK_FORMAL_RUN = cd formal && TMPDIR=/tmp $(SBY) -f -d $(TRK_FORMAL_BUILD)/$(basename $(1))_$(2) $(1) $(2)
 
 .PHONY: formal-trk formal-trk-ci formal-trk-samples formal-trk-records formal-trk-outcome \
-        formal-trk-latency
+        formal-trk-latency formal-trk-wait
 
-formal-trk: formal-trk-ci formal-trk-latency
+formal-trk: formal-trk-samples formal-trk-records formal-trk-outcome formal-trk-latency \
+            formal-trk-wait
 
-# The latency proof does not finish (see the known issues), so CI runs the rest
-formal-trk-ci: formal-trk-samples formal-trk-records formal-trk-outcome
+# CI runs every tracking proof
+formal-trk-ci: formal-trk
 
 formal-trk-samples:
 	$(call TRK_FORMAL_RUN,trk_samples.sby,bmc)
@@ -27,3 +28,6 @@ formal-trk-outcome:
 
 formal-trk-latency:
 	$(call TRK_FORMAL_RUN,trk_records.sby,latency)
+
+formal-trk-wait:
+	$(call TRK_FORMAL_RUN,trk_records.sby,wait)
