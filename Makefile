@@ -105,7 +105,7 @@ test-stripped-%: $(TB_LIST)
 
 # Peak-to-floor gain over 20 seeds and the full-size latency set, about an
 # hour on one core each
-test-heavy: test-heavy-gain test-heavy-latency
+test-heavy: test-heavy-gain test-heavy-latency test-heavy-trk
 
 test-heavy-gain: $(TB_LIST)
 	$(call sim_cocotb,heavy_gain,test_bba_gain,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
@@ -120,7 +120,7 @@ coverage: coverage-trk
 # Tracking bank tests
 # -----------------------------------------------------------------------------
 TRK_TB_LIST   := $(BUILD)/sim/bba_trk_tb.f
-TRK_TESTS     := regs track many aid runtime lost corners stream reset random
+TRK_TESTS     := regs track many aid runtime lost corners stream reset random aiding
 
 .PHONY: test-trk test-trk-unit-loop test-trk-unit-corr test-trk-regs-small
 
@@ -145,6 +145,17 @@ test-trk-regs-small: $(TRK_TB_LIST)
 test-trk-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
 test-trk-%: $(TRK_TB_LIST)
 	$(call sim_cocotb,trk_$*,test_trk_$*,bba_trk_tb_top,$(TRK_TB_LIST),$(SEED),bba_trk_top)
+
+# Loop target repeats at their heavy size, each over half an hour
+TRK_HEAVY_TESTS := aiding
+
+.PHONY: test-heavy-trk
+test-heavy-trk: $(addprefix test-heavy-trk-,$(TRK_HEAVY_TESTS))
+
+test-heavy-trk-%: export BBA_TRK_HEAVY := 1
+test-heavy-trk-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
+test-heavy-trk-%: $(TRK_TB_LIST)
+	$(call sim_cocotb,heavy_trk_$*,test_trk_$*,bba_trk_tb_top,$(TRK_TB_LIST),$(SEED),bba_trk_top)
 
 clean:
 	rm -rf $(BUILD)
