@@ -297,7 +297,7 @@ def cordic(x, y, pilot):
     if isinstance(x, np.ndarray) or isinstance(y, np.ndarray):
         x, y = np.broadcast_arrays(np.asarray(x, dtype=np.int64), np.asarray(y, dtype=np.int64))
     else:
-        x, y = int(x), int(y)
+        return _cordic_scalar(int(x), int(y), pilot)
     zero = (x == 0) & (y == 0)
 
     # fold the left half plane
@@ -318,6 +318,34 @@ def cordic(x, y, pilot):
     angle = (z + 8) >> 4
     angle = (angle & 0xFFFF) - ((angle >> 15 & 1) << 16)
     return _where(zero, 0, angle), _where(zero, 0, x)
+
+
+def _cordic_scalar(x: int, y: int, pilot):
+    """cordic() of one pair, the same steps on Python integers."""
+    if x == 0 and y == 0:
+        return 0, 0
+
+    # fold the left half plane
+    z = 0
+    if x < 0:
+        x, y = -x, -y
+        z = (1 << (CORDIC_BITS - 1)) if pilot else 0
+
+    # rotations
+    for i, step in enumerate(CORDIC_TABLE):
+        if y >= 0:
+            x, y = x + (y >> i), y - (x >> i)
+            z += step
+        else:
+            x, y = x - (y >> i), y + (x >> i)
+            z -= step
+
+    # round to 16 bits
+    z &= (1 << CORDIC_BITS) - 1
+    z -= (z >> (CORDIC_BITS - 1)) << CORDIC_BITS
+    angle = (z + 8) >> 4
+    angle = (angle & 0xFFFF) - ((angle >> 15 & 1) << 16)
+    return angle, x
 
 
 def term(e: int, mantissa: int, shift: int) -> int:

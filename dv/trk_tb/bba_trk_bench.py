@@ -38,15 +38,28 @@ class Epoch:
         number, lost = self.ingress.take(cycle)
         self.samples.append((cycle, number, i, q, lost))
 
+    def add_many(self, cycles, i_values, q_values):
+        numbers, losses = self.ingress.take_many(cycles)
+        self.samples.extend(zip(cycles, numbers, i_values, q_values, losses))
+
     def feed(self, model, count: int):
-        """Give the model every sample numbered below count, in order."""
-        while self.fed < min(count, len(self.samples)):
+        """Give the model every sample numbered below count, in order.
+
+        Runs of kept samples go to the model in one call each.
+        """
+        end = min(count, len(self.samples))
+        while self.fed < end:
             _, number, i, q, lost = self.samples[self.fed]
             if lost:
                 model.port_lost(number)
-            else:
-                model.port_sample(number, i, q)
-            self.fed += 1
+                self.fed += 1
+                continue
+            stop = self.fed + 1
+            while stop < end and not self.samples[stop][4]:
+                stop += 1
+            _, _, i_values, q_values, _ = zip(*self.samples[self.fed:stop])
+            model.port_samples(number, i_values, q_values)
+            self.fed = stop
 
     def cut(self, cycle: int):
         """Forget samples at and after cycle, which a reset keeps from the port."""
@@ -56,8 +69,7 @@ class Epoch:
         removed = self.samples[keep:]
         self.samples = self.samples[:keep]
         self.ingress = Ingress(self.first_cycle)
-        for sample_cycle, _, i, q, _ in self.samples:
-            self.ingress.take(sample_cycle)
+        self.ingress.take_many([sample[0] for sample in self.samples])
         self.end_cycle = cycle
         return [(sample_cycle, i, q) for sample_cycle, _, i, q, _ in removed]
 
@@ -153,8 +165,11 @@ class TrkBench:
         cycles = [int(cycle) for cycle in cycles]
         if cycles and cycles[0] <= self.cycle() + 1:
             raise TestbenchError(f"sample cycle {cycles[0]} is not ahead of cycle {self.cycle()}")
-        for cycle, i, q in zip(cycles, i_values, q_values):
-            self.epoch.add(cycle, int(i), int(q))
+        count = min(len(cycles), len(i_values), len(q_values))
+        cycles = cycles[:count]
+        i_values = [int(i) for i in i_values[:count]]
+        q_values = [int(q) for q in q_values[:count]]
+        self.epoch.add_many(cycles, i_values, q_values)
         self.env.queue_samples(cycles, i_values, q_values)
 
     def play_regular(self, i_values, q_values, start_cycle: int = None, spacing: int = 24):

@@ -5,17 +5,23 @@
 from dataclasses import dataclass
 from typing import Optional
 
+import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 # Harness sizes, as in bba_trk_tb_top
 PLAYER_DEPTH = 65536
 READY_DEPTH = 256
-BEAT_DEPTH = 16384
 APB_DEPTH = 64
 CLOCK_PERIOD_NS = 2
 
 # Internal reset ends two edges after the release cycle
 RESET_SYNC_EDGES = 2
+
+# Player entries go to the harness through this file and beats come back
+# through the beat file, named as in the harness
+PLAYER_FILE_PLUSARG = "bba_input_file"
+PLAYER_FILE_DEFAULT = "bba_trk_player.hex"
+BEAT_FILE_SUFFIX = ".beats"
 
 
 class TestbenchError(AssertionError):
@@ -59,7 +65,12 @@ class TrkEnv:
         self.apb_loaded = int(dut.apb_count.value)
         self.player_loaded = int(dut.player_position.value)
         dut.player_count.value = self.player_loaded
+        self.player_file = cocotb.plusargs.get(PLAYER_FILE_PLUSARG, PLAYER_FILE_DEFAULT)
+        self.load_serial = int(dut.player_load_serial.value)
+        self.load_lines = []
         self.beats_read = int(dut.sink_count.value)
+        self.beat_file = self.player_file + BEAT_FILE_SUFFIX
+        self.beat_offset = None
         self.pending_samples = []
         self.set_ready_pattern(None)
 
@@ -106,8 +117,9 @@ class TrkEnv:
     # =========================================================================
     def queue_samples(self, cycles, i_values, q_values):
         """Queue samples for the player, each on the port in its own cycle."""
-        for cycle, i, q in zip(cycles, i_values, q_values):
-            self.pending_samples.append((int(cycle) << 8) | ((int(i) & 0xF) << 4) | (int(q) & 0xF))
+        self.pending_samples.extend(
+            f"{int(cycle):x}{int(i) & 0xF:x}{int(q) & 0xF:x}"
+            for cycle, i, q in zip(cycles, i_values, q_values))
         self.refill()
 
     def refill(self):
@@ -117,9 +129,22 @@ class TrkEnv:
         count = min(room, len(self.pending_samples))
         if count <= 0:
             return
-        memory = self.dut.player_data
-        for index in range(count):
-            memory[(self.player_loaded + index) % PLAYER_DEPTH].value = self.pending_samples[index]
+
+        # Entries of a file the harness has not read yet go into this one too
+        if int(self.dut.player_load_done.value) == self.load_serial:
+            self.load_lines = []
+        first = self.player_loaded % PLAYER_DEPTH
+        head = min(count, PLAYER_DEPTH - first)
+        self.load_lines.append(f"@{first:x}")
+        self.load_lines.extend(self.pending_samples[:head])
+        if head < count:
+            self.load_lines.append("@0")
+            self.load_lines.extend(self.pending_samples[head:count])
+        with open(self.player_file, "w") as handle:
+            handle.write("\n".join(self.load_lines) + "\n")
+        self.load_serial += 1
+        self.dut.player_load_serial.value = self.load_serial
+
         del self.pending_samples[:count]
         self.player_loaded += count
         self.dut.player_count.value = self.player_loaded
@@ -148,8 +173,13 @@ class TrkEnv:
         first = self.apb_loaded
         self.apb_loaded += len(accesses)
         dut.apb_count.value = self.apb_loaded
-        latest = max([access.setup_cycle for access in accesses] + [self.cycle()])
+        now = self.cycle()
+        latest = max([access.setup_cycle for access in accesses] + [now])
         deadline = latest + timeout
+
+        # Nothing completes before the last setup cycle, so skip to it
+        if latest > now + 2:
+            await self.wait_until(latest)
         while int(dut.apb_done.value) < self.apb_loaded:
             if self.cycle() > deadline:
                 raise TestbenchError(f"APB transfer to 0x{accesses[0].address:04x} did not "
@@ -178,13 +208,22 @@ class TrkEnv:
     def read_beats(self):
         """Beats taken since the last call."""
         taken = int(self.dut.sink_count.value)
-        if taken - self.beats_read > BEAT_DEPTH:
-            raise TestbenchError("record sink overran")
+        if taken == self.beats_read:
+            return []
         beats = []
-        for index in range(self.beats_read, taken):
-            slot = index % BEAT_DEPTH
-            beats.append(Beat(int(self.dut.sink_data[slot].value),
-                              bool(int(self.dut.sink_last[slot].value)),
-                              int(self.dut.sink_cycle[slot].value)))
+        with open(self.beat_file) as handle:
+            # A test that follows another in the same run skips the beats before it
+            if self.beat_offset is None:
+                for _ in range(self.beats_read):
+                    handle.readline()
+            else:
+                handle.seek(self.beat_offset)
+            for _ in range(taken - self.beats_read):
+                line = handle.readline()
+                if not line.endswith("\n"):
+                    raise TestbenchError(f"beat file holds fewer than the {taken} beats taken")
+                data, last, cycle = line.split()
+                beats.append(Beat(int(data, 16), bool(int(last)), int(cycle)))
+            self.beat_offset = handle.tell()
         self.beats_read = taken
         return beats

@@ -27,33 +27,48 @@ class Ingress:
         self.lost = []
         self.last_cycle = None
 
-    def _sweeps_before(self, cycle: int):
-        while self.next_sweep < cycle:
-            if not self.fifo:
-                # Jump over sweeps that find the FIFO empty
-                skipped = (cycle - self.next_sweep + SWEEP_CYCLES - 1) // SWEEP_CYCLES
-                self.next_sweep += skipped * SWEEP_CYCLES
-                return
-            if self.fifo[0] < self.next_sweep:
-                self.fifo.popleft()
-            self.next_sweep += SWEEP_CYCLES
-
     def take(self, cycle: int):
         """A sample on the port in cycle: (number, lost)."""
-        if cycle < self.first_cycle:
-            raise ValueError(f"sample in cycle {cycle}, before the block leaves reset")
-        if self.last_cycle is not None and cycle <= self.last_cycle:
-            raise ValueError(f"samples out of order at cycle {cycle}")
-        self._sweeps_before(cycle)
-        lost = len(self.fifo) >= FIFO_DEPTH
-        if not lost:
-            self.fifo.append(cycle)
-        number = self.count % COUNT_MODULUS
-        self.count += 1
-        self.cycles.append(cycle)
-        self.lost.append(lost)
-        self.last_cycle = cycle
-        return number, lost
+        numbers, losses = self.take_many([cycle])
+        return numbers[0], losses[0]
+
+    def take_many(self, cycles):
+        """Samples on the port in increasing cycles: (numbers, lost flags)."""
+        fifo = self.fifo
+        next_sweep = self.next_sweep
+        count = self.count
+        last_cycle = self.last_cycle
+        numbers, losses = [], []
+        for cycle in cycles:
+            if cycle < self.first_cycle:
+                raise ValueError(f"sample in cycle {cycle}, before the block leaves reset")
+            if last_cycle is not None and cycle <= last_cycle:
+                raise ValueError(f"samples out of order at cycle {cycle}")
+
+            # Sweeps before the cycle
+            while next_sweep < cycle:
+                if not fifo:
+                    # Jump over sweeps that find the FIFO empty
+                    skipped = (cycle - next_sweep + SWEEP_CYCLES - 1) // SWEEP_CYCLES
+                    next_sweep += skipped * SWEEP_CYCLES
+                    break
+                if fifo[0] < next_sweep:
+                    fifo.popleft()
+                next_sweep += SWEEP_CYCLES
+
+            lost = len(fifo) >= FIFO_DEPTH
+            if not lost:
+                fifo.append(cycle)
+            numbers.append(count % COUNT_MODULUS)
+            losses.append(lost)
+            count += 1
+            last_cycle = cycle
+        self.next_sweep = next_sweep
+        self.count = count
+        self.last_cycle = last_cycle
+        self.cycles.extend(cycles)
+        self.lost.extend(losses)
+        return numbers, losses
 
     def count_before(self, cycle: int) -> int:
         """SAMPLE_COUNT in a cycle: samples taken in earlier cycles."""

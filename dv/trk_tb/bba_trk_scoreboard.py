@@ -117,6 +117,7 @@ class Scoreboard:
         return bool(condition)
 
     def finish(self):
+        self.log.info(f"{self.checks} checks, {len(self.errors)} mismatches")
         if not self.checks:
             raise AssertionError("the test made no check")
         if self.errors:

@@ -6,7 +6,6 @@ module bba_trk_tb_top #(
     parameter int unsigned ChannelCount = 24,
     parameter int unsigned PlayerDepth  = 65536,
     parameter int unsigned ReadyDepth   = 256,
-    parameter int unsigned BeatDepth    = 16384,
     parameter int unsigned ApbDepth     = 64
 ) ();
 
@@ -15,6 +14,10 @@ module bba_trk_tb_top #(
   localparam int unsigned DataWidth = 32;
   localparam int unsigned BeatWidth = 64;
   localparam int unsigned CycleWidth = 64;
+
+  // Player and beat files, unless the run names the player file
+  localparam string PlayerFileDefault = "bba_trk_player.hex";
+  localparam string BeatFileSuffix = ".beats";
 
   // ===========================================================================
   // Clock and cycle count
@@ -120,19 +123,36 @@ module bba_trk_tb_top #(
   // ===========================================================================
   // Entry p holds {cycle, i, q}: sample p is on the port in exactly that
   // cycle. The test appends entries ahead of time and raises player_count.
-  logic        [CycleWidth+2*SampleWidth-1:0] player_data       [PlayerDepth];
+  logic        [CycleWidth+2*SampleWidth-1:0] player_data        [PlayerDepth];
   int unsigned                                player_count;
   int unsigned                                player_position;
   int unsigned                                player_late;
   logic        [              CycleWidth-1:0] player_next_cycle;
+  string                                      player_file;
+  int unsigned                                player_load_serial;
+  int unsigned                                player_load_done;
 
   initial begin
-    player_count    = 0;
-    player_position = 0;
-    player_late     = 0;
-    sample_valid    = 1'b0;
-    sample_i        = '0;
-    sample_q        = '0;
+    player_count       = 0;
+    player_position    = 0;
+    player_late        = 0;
+    player_load_serial = 0;
+    player_load_done   = 0;
+    sample_valid       = 1'b0;
+    sample_i           = '0;
+    sample_q           = '0;
+    if (!$value$plusargs("bba_input_file=%s", player_file)) player_file = PlayerFileDefault;
+  end
+
+  // Entries arrive as a $readmemh file with an address line ahead of each
+  // run, because writing them one by one through VPI costs more than the
+  // simulation. The test rewrites the file and raises player_load_serial,
+  // and player_load_done tells it which file has been read.
+  always @(player_load_serial) begin
+    if (player_load_serial != player_load_done) begin
+      $readmemh(player_file, player_data);
+      player_load_done = player_load_serial;
+    end
   end
 
   assign player_next_cycle = player_data[player_position%PlayerDepth][2*SampleWidth+:CycleWidth];
@@ -257,19 +277,23 @@ module bba_trk_tb_top #(
   // Record stream sink
   // ===========================================================================
   // TREADY follows the cyclic pattern, always high when it is empty. Every
-  // beat taken is stored with TLAST and its cycle.
-  logic                         sink_ready_pattern  [ReadyDepth];
-  int unsigned                  sink_ready_length;
-  int unsigned                  sink_ready_position;
-  logic        [ BeatWidth-1:0] sink_data           [ BeatDepth];
-  logic                         sink_last           [ BeatDepth];
-  logic        [CycleWidth-1:0] sink_cycle          [ BeatDepth];
-  int unsigned                  sink_count;
+  // beat taken goes to the beat file with TLAST and its cycle, flushed at
+  // once so that the test can read the file whenever it likes.
+  logic        sink_ready_pattern  [ReadyDepth];
+  int unsigned sink_ready_length;
+  int unsigned sink_ready_position;
+  int unsigned sink_count;
+  string       sink_file;
+  int          sink_handle;
 
   initial begin
     sink_ready_length   = 0;
     sink_ready_position = 0;
     sink_count          = 0;
+    if (!$value$plusargs("bba_input_file=%s", sink_file)) sink_file = PlayerFileDefault;
+    sink_file   = {sink_file, BeatFileSuffix};
+    sink_handle = $fopen(sink_file, "w");
+    if (sink_handle == 0) $fatal(1, "cannot open the beat file %s", sink_file);
   end
 
   assign tready = (sink_ready_length == 0) ? 1'b1 : sink_ready_pattern[sink_ready_position];
@@ -280,10 +304,9 @@ module bba_trk_tb_top #(
                              0 : sink_ready_position + 1;
     end
     if (tvalid === 1'b1 && tready) begin
-      sink_data[sink_count%BeatDepth]  <= tdata;
-      sink_last[sink_count%BeatDepth]  <= tlast;
-      sink_cycle[sink_count%BeatDepth] <= cycle;
-      sink_count                       <= sink_count + 1;
+      $fwrite(sink_handle, "%h %b %0d\n", tdata, tlast, cycle);
+      $fflush(sink_handle);
+      sink_count <= sink_count + 1;
     end
   end
 

@@ -4,45 +4,26 @@
 
 module bba_trk_loop_tb
   import bba_trk_pkg::*;
-(
+#(
+    localparam int unsigned EntryWordWidth = 1 + ChannelWidth + 2 * CorrCount * AccWidth +
+        CorrCount + GenerationWidth + 3 + SampleCountWidth + EpochWidth + SecIndexWidth +
+        PhaseWidth + CycleWidth + WordWidth + NWidth + 2 * ProfileWidth + 4 +
+        FilterShiftWidth + 8 + 2 * LockCountWidth + 16 + LockWidth,
+    localparam int unsigned MonitorWordWidth = 3 + 5 * ChannelMax,
+    localparam int unsigned UpdateWordWidth = ChannelWidth + GenerationWidth + 2 * WordWidth +
+        SampleCountWidth,
+    localparam int unsigned RecordWordWidth = 1 + ChannelWidth + GenerationWidth +
+        SampleCountWidth + EpochWidth + 2 * CorrCount * AccWidth + 3 * DiscWidth + CorrCount +
+        8 + NWidth + 2 * LockWidth + 16 + SecIndexWidth + 3 * WordWidth + PhaseWidth +
+        CycleWidth
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Queue entry
-    input  logic                               entry_valid_i,
-    output logic                               entry_ready_o,
-    input  logic                               entry_kind_i,
-    input  logic        [    ChannelWidth-1:0] entry_channel_i,
-    input  logic signed [        AccWidth-1:0] entry_ie_i,
-    input  logic signed [        AccWidth-1:0] entry_qe_i,
-    input  logic signed [        AccWidth-1:0] entry_ip_i,
-    input  logic signed [        AccWidth-1:0] entry_qp_i,
-    input  logic signed [        AccWidth-1:0] entry_il_i,
-    input  logic signed [        AccWidth-1:0] entry_ql_i,
-    input  logic        [       CorrCount-1:0] entry_saturated_i,
-    input  logic        [ GenerationWidth-1:0] entry_generation_i,
-    input  logic                               entry_first_i,
-    input  logic                               entry_pilot_i,
-    input  logic                               entry_sample_lost_i,
-    input  logic        [SampleCountWidth-1:0] entry_sample_i,
-    input  logic        [      EpochWidth-1:0] entry_epoch_i,
-    input  logic        [   SecIndexWidth-1:0] entry_sec_index_i,
-    input  logic        [      PhaseWidth-1:0] entry_phase_i,
-    input  logic        [      CycleWidth-1:0] entry_cycles_i,
-    input  logic        [       WordWidth-1:0] entry_frac_i,
-    input  logic        [          NWidth-1:0] run_n_i,
-    input  logic        [    ProfileWidth-1:0] run_pull_profile_i,
-    input  logic        [    ProfileWidth-1:0] run_lock_profile_i,
-    input  logic                               run_auto_stage_i,
-    input  logic                               run_force_stage_i,
-    input  logic                               run_carrier_open_i,
-    input  logic                               run_code_open_i,
-    input  logic        [FilterShiftWidth-1:0] run_filter_shift_i,
-    input  logic        [                 7:0] run_phase_fraction_i,
-    input  logic        [  LockCountWidth-1:0] run_promote_i,
-    input  logic        [  LockCountWidth-1:0] run_demote_i,
-    input  logic        [                15:0] run_freq_level_i,
-    input  logic        [       LockWidth-1:0] run_signal_level_i,
+    // Queue entry, every field of entry_word_t in one word
+    input  logic                      entry_valid_i,
+    output logic                      entry_ready_o,
+    input  logic [EntryWordWidth-1:0] entry_word_i,
 
     // Profiles, coefficient i of profile p at index p * CoeffCount + i
     input logic [  ProfileCount*CoeffCount*MantissaWidth-1:0] profile_mantissa_i,
@@ -95,7 +76,12 @@ module bba_trk_loop_tb
 
     // Status, four bits a channel: stage, phase lock, freq lock, signal lost
     output logic [ChannelMax*4-1:0] status_o,
-    output logic [  ChannelMax-1:0] change_o
+    output logic [  ChannelMax-1:0] change_o,
+
+    // The outputs above again as words, so the test reads each in one access
+    output logic [MonitorWordWidth-1:0] monitor_word_o,
+    output logic [ UpdateWordWidth-1:0] update_word_o,
+    output logic [ RecordWordWidth-1:0] record_word_o
 );
 
   localparam int unsigned SumEarly = 0;
@@ -111,39 +97,81 @@ module bba_trk_loop_tb
   // ===========================================================================
   // Inputs
   // ===========================================================================
+  typedef struct packed {
+    logic                                kind;
+    logic [ChannelWidth-1:0]             channel;
+    logic signed [AccWidth-1:0]          ie;
+    logic signed [AccWidth-1:0]          qe;
+    logic signed [AccWidth-1:0]          ip;
+    logic signed [AccWidth-1:0]          qp;
+    logic signed [AccWidth-1:0]          il;
+    logic signed [AccWidth-1:0]          ql;
+    logic [CorrCount-1:0]                saturated;
+    logic [GenerationWidth-1:0]          generation;
+    logic                                first;
+    logic                                pilot;
+    logic                                sample_lost;
+    logic [SampleCountWidth-1:0] sample;
+    logic [EpochWidth-1:0]               epoch;
+    logic [SecIndexWidth-1:0]            sec_index;
+    logic [PhaseWidth-1:0]               phase;
+    logic [CycleWidth-1:0]               cycles;
+    logic [WordWidth-1:0]                frac;
+    logic [NWidth-1:0]                   n;
+    logic [ProfileWidth-1:0]             pull_profile;
+    logic [ProfileWidth-1:0]             lock_profile;
+    logic                                auto_stage;
+    logic                                force_stage;
+    logic                                carrier_open;
+    logic                                code_open;
+    logic [FilterShiftWidth-1:0]         filter_shift;
+    logic [7:0]                          phase_fraction;
+    logic [LockCountWidth-1:0]           promote;
+    logic [LockCountWidth-1:0]           demote;
+    logic [15:0]                         freq_level;
+    logic [LockWidth-1:0]                signal_level;
+  } entry_word_t;
+
+  if ($bits(entry_word_t) != EntryWordWidth) begin : g_entry_width
+    $error("entry_word_t is %0d bits, EntryWordWidth %0d", $bits(entry_word_t), EntryWordWidth);
+  end
+
+  entry_word_t entry;
+  assign entry = entry_word_i;
+
   always_comb begin
-    corr_loop_entry.kind                    = entry_kind_e'(entry_kind_i);
-    corr_loop_entry.channel                 = entry_channel_i;
-    corr_loop_entry.sums[SumEarly].i        = entry_ie_i;
-    corr_loop_entry.sums[SumEarly].q        = entry_qe_i;
-    corr_loop_entry.sums[SumPrompt].i       = entry_ip_i;
-    corr_loop_entry.sums[SumPrompt].q       = entry_qp_i;
-    corr_loop_entry.sums[SumLate].i         = entry_il_i;
-    corr_loop_entry.sums[SumLate].q         = entry_ql_i;
-    corr_loop_entry.saturated               = entry_saturated_i;
-    corr_loop_entry.info.generation         = entry_generation_i;
-    corr_loop_entry.info.first              = entry_first_i;
-    corr_loop_entry.info.pilot              = entry_pilot_i;
-    corr_loop_entry.info.sample_lost        = entry_sample_lost_i;
-    corr_loop_entry.info.sample             = entry_sample_i;
-    corr_loop_entry.info.epoch              = entry_epoch_i;
-    corr_loop_entry.info.sec_index          = entry_sec_index_i;
-    corr_loop_entry.info.phase              = entry_phase_i;
-    corr_loop_entry.info.cycles             = entry_cycles_i;
-    corr_loop_entry.info.frac               = entry_frac_i;
-    corr_loop_entry.info.run.n              = run_n_i;
-    corr_loop_entry.info.run.pull_profile   = run_pull_profile_i;
-    corr_loop_entry.info.run.lock_profile   = run_lock_profile_i;
-    corr_loop_entry.info.run.auto_stage     = run_auto_stage_i;
-    corr_loop_entry.info.run.force_stage    = run_force_stage_i;
-    corr_loop_entry.info.run.carrier_open   = run_carrier_open_i;
-    corr_loop_entry.info.run.code_open      = run_code_open_i;
-    corr_loop_entry.info.run.filter_shift   = run_filter_shift_i;
-    corr_loop_entry.info.run.phase_fraction = run_phase_fraction_i;
-    corr_loop_entry.info.run.promote        = run_promote_i;
-    corr_loop_entry.info.run.demote         = run_demote_i;
-    corr_loop_entry.info.run.freq_level     = run_freq_level_i;
-    corr_loop_entry.info.run.signal_level   = run_signal_level_i;
+    corr_loop_entry.kind                    = entry_kind_e'(entry.kind);
+    corr_loop_entry.channel                 = entry.channel;
+    corr_loop_entry.sums[SumEarly].i        = entry.ie;
+    corr_loop_entry.sums[SumEarly].q        = entry.qe;
+    corr_loop_entry.sums[SumPrompt].i       = entry.ip;
+    corr_loop_entry.sums[SumPrompt].q       = entry.qp;
+    corr_loop_entry.sums[SumLate].i         = entry.il;
+    corr_loop_entry.sums[SumLate].q         = entry.ql;
+    corr_loop_entry.saturated               = entry.saturated;
+    corr_loop_entry.info.generation         = entry.generation;
+    corr_loop_entry.info.first              = entry.first;
+    corr_loop_entry.info.pilot              = entry.pilot;
+    corr_loop_entry.info.sample_lost        = entry.sample_lost;
+    corr_loop_entry.info.sample             = entry.sample;
+    corr_loop_entry.info.epoch              = entry.epoch;
+    corr_loop_entry.info.sec_index          = entry.sec_index;
+    corr_loop_entry.info.phase              = entry.phase;
+    corr_loop_entry.info.cycles             = entry.cycles;
+    corr_loop_entry.info.frac               = entry.frac;
+    corr_loop_entry.info.run.n              = entry.n;
+    corr_loop_entry.info.run.pull_profile   = entry.pull_profile;
+    corr_loop_entry.info.run.lock_profile   = entry.lock_profile;
+    corr_loop_entry.info.run.auto_stage     = entry.auto_stage;
+    corr_loop_entry.info.run.force_stage    = entry.force_stage;
+    corr_loop_entry.info.run.carrier_open   = entry.carrier_open;
+    corr_loop_entry.info.run.code_open      = entry.code_open;
+    corr_loop_entry.info.run.filter_shift   = entry.filter_shift;
+    corr_loop_entry.info.run.phase_fraction = entry.phase_fraction;
+    corr_loop_entry.info.run.promote        = entry.promote;
+    corr_loop_entry.info.run.demote         = entry.demote;
+    corr_loop_entry.info.run.freq_level     = entry.freq_level;
+    corr_loop_entry.info.run.signal_level   = entry.signal_level;
   end
 
   for (genvar profile = 0; profile < ProfileCount; profile++) begin : g_profile
@@ -218,6 +246,58 @@ module bba_trk_loop_tb
     record_cycles_o       = loop_record_record.cycles;
     record_frac_o         = loop_record_record.frac;
     record_carrier_loop_o = loop_record_record.carrier_loop;
+  end
+
+  // Words for the test, fields in port order. Each holds the outputs as they
+  // stood just before the last rising edge, the values the test would see in
+  // the read-only phase after the falling edge before. The test reads them at
+  // the next falling edge instead, so it waits for one trigger a cycle.
+  always @(posedge clk_i) begin
+    monitor_word_o <= {entry_ready_o, record_valid_o, update_valid_o, change_o, status_o};
+
+    update_word_o <= {
+      update_channel_o,
+      update_generation_o,
+      update_carrier_loop_o,
+      update_code_loop_o,
+      update_effective_o
+    };
+
+    record_word_o <= {
+      record_kind_o,
+      record_channel_o,
+      record_generation_o,
+      record_sample_o,
+      record_epoch_o,
+      record_ie_o,
+      record_qe_o,
+      record_ip_o,
+      record_qp_o,
+      record_il_o,
+      record_ql_o,
+      record_pll_o,
+      record_fll_o,
+      record_dll_o,
+      record_saturated_o,
+      record_sample_lost_o,
+      record_stage_o,
+      record_phase_lock_o,
+      record_freq_lock_o,
+      record_signal_lost_o,
+      record_fll_valid_o,
+      record_carrier_open_o,
+      record_code_open_o,
+      record_n_o,
+      record_lock_diff_o,
+      record_lock_power_o,
+      record_lock_freq_o,
+      record_sec_index_o,
+      record_code_loop_o,
+      record_phase_o,
+      record_cycles_o,
+      record_frac_o,
+      record_carrier_loop_o
+    };
   end
 
   for (genvar channel = 0; channel < ChannelMax; channel++) begin : g_status

@@ -12,6 +12,8 @@ import numpy as np
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.types import LogicArray
+from cocotb.utils import get_sim_time
 
 import bba_trk_model as model
 
@@ -44,6 +46,16 @@ RECORD_UNSIGNED = ("kind", "channel", "generation", "sample", "epoch", "saturate
                    "phase", "cycles", "frac")
 STOPPED_KEYS = ("kind", "channel", "generation", "sample")
 
+# Fields of the harness words, most significant first
+ENTRY_WORD_FIELDS = (("kind", 1),) + tuple(ENTRY_FIELDS.items()) + tuple(
+    (f"run_{name}", width) for name, width in RUN_FIELDS.items())
+UPDATE_WORD_FIELDS = ("channel", "generation", "carrier_loop", "code_loop", "effective")
+RECORD_WORD_FIELDS = (
+    "kind", "channel", "generation", "sample", "epoch", "ie", "qe", "ip", "qp", "il", "ql", "pll",
+    "fll", "dll", "saturated", "sample_lost", "stage", "phase_lock", "freq_lock", "signal_lost",
+    "fll_valid", "carrier_open", "code_open", "n", "lock_diff", "lock_power", "lock_freq",
+    "sec_index", "code_loop", "phase", "cycles", "frac", "carrier_loop")
+
 
 # =============================================================================
 # Stimulus
@@ -64,6 +76,11 @@ class Pending:
     matches: list = field(default_factory=list)
 
 
+def pick(rng, options):
+    """rng.choice(options) of a short list, drawn the same way at a fraction of the cost."""
+    return options[int(rng.integers(0, len(options)))]
+
+
 def random_profiles(rng, strong=False):
     table = []
     for _ in range(model.PROFILE_COUNT):
@@ -72,8 +89,8 @@ def random_profiles(rng, strong=False):
             if strong:
                 shift = int(rng.integers(16, 24))
             else:
-                shift = int(rng.choice([16, 31, 32, 33, 63, int(rng.integers(16, 64))]))
-            mantissa = int(rng.choice([0, 1, 0xFFFF, int(rng.integers(0, 1 << 16))]))
+                shift = pick(rng, [16, 31, 32, 33, 63, int(rng.integers(16, 64))])
+            mantissa = pick(rng, [0, 1, 0xFFFF, int(rng.integers(0, 1 << 16))])
             coeffs.append(model.Coeff(mantissa=mantissa, shift=shift))
         table.append(coeffs)
     return table
@@ -200,6 +217,7 @@ class LoopBench:
         self.cycle = 0
         self.states = [model.LoopState() for _ in range(CHANNELS)]
         self.status = [(0, 0, 0, 0)] * CHANNELS
+        self.status_word = 0
         self.profiles = random_profiles(self.rng)
         self.profile_changes = {}
         self.stimulus = deque()
@@ -222,13 +240,38 @@ class LoopBench:
             ("fll_valid", "fll_nonzero", "dll_nonzero", "stage", "phase_lock", "freq_lock",
              "signal_lost", "change", "carrier_clamp", "code_nonzero"), 0)
 
+        # Port values as last written, None where never written (the port floats)
+        self.entry_values = dict.fromkeys(name for name, _ in ENTRY_WORD_FIELDS)
+        self.entry_written = None
+        self.valid_written = None
+        self.ready_written = None
+        self.observe_due = None
+        self.falling = FallingEdge(dut.clk_i)
+        self.entry_valid = dut.entry_valid_i
+        self.entry_word = dut.entry_word_i
+        self.record_ready = dut.record_ready_i
+        self.monitor_word = dut.monitor_word_o
+        self.update_word = dut.update_word_o
+        self.record_word = dut.record_word_o
+        self.status_width = len(dut.status_o)
+        self.change_width = len(dut.change_o)
+        self.update_layout = word_layout(
+            [(name, len(getattr(dut, f"update_{name}_o"))) for name in UPDATE_WORD_FIELDS],
+            ("carrier_loop", "code_loop"))
+        self.record_layout = word_layout(
+            [(name, len(getattr(dut, f"record_{name}_o"))) for name in RECORD_WORD_FIELDS],
+            RECORD_SIGNED)
+        width = sum(width for _, width in ENTRY_WORD_FIELDS)
+        assert len(dut.entry_word_i) == width, f"entry word is {len(dut.entry_word_i)} bits"
+
     # -------------------------------------------------------------------------
     # Clock, reset and drive
     # -------------------------------------------------------------------------
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start())
+        # The clock toggles in the simulator, not in a Python task
+        Clock(self.dut.clk_i, CLOCK_PERIOD_PS, unit="ps", impl="gpi").start()
         self.drive_idle()
-        self.dut.record_ready_i.value = 0
+        self.write_record_ready(0)
         self.drive_profiles()
         self.dut.rst_ni.value = 0
         for _ in range(3):
@@ -238,12 +281,38 @@ class LoopBench:
 
     def drive_idle(self):
         # contents of an idle port are random and must be ignored
-        dut = self.dut
-        dut.entry_valid_i.value = 0
-        dut.entry_kind_i.value = int(self.rng.integers(0, 2))
-        dut.entry_channel_i.value = int(self.rng.integers(0, CHANNELS))
-        dut.entry_ip_i.value = int(self.rng.integers(0, 1 << 26))
-        dut.entry_first_i.value = int(self.rng.integers(0, 2))
+        values = self.entry_values
+        values["kind"] = int(self.rng.integers(0, 2))
+        values["channel"] = int(self.rng.integers(0, CHANNELS))
+        values["ip"] = int(self.rng.integers(0, 1 << 26))
+        values["first"] = int(self.rng.integers(0, 2))
+        self.write_entry(0)
+
+    def write_entry(self, valid):
+        """Entry port as one word, each write skipped where the port already holds it."""
+        if valid != self.valid_written:
+            self.entry_valid.value = valid
+            self.valid_written = valid
+        values = self.entry_values
+        if None in values.values():
+            word = LogicArray("".join(
+                "Z" * width if values[name] is None else format(values[name], f"0{width}b")
+                for name, width in ENTRY_WORD_FIELDS))
+        else:
+            word = 0
+            for name, width in ENTRY_WORD_FIELDS:
+                value = values[name]
+                if value >> width:
+                    raise OverflowError(f"entry field {name} = {value} exceeds {width} bits")
+                word = (word << width) | value
+        if word != self.entry_written:
+            self.entry_word.value = word
+            self.entry_written = word
+
+    def write_record_ready(self, ready):
+        if ready != self.ready_written:
+            self.record_ready.value = ready
+            self.ready_written = ready
 
     def set_profiles(self, table):
         self.profiles = table
@@ -261,16 +330,15 @@ class LoopBench:
         self.dut.profile_shift_i.value = shift
 
     def drive_entry(self, item):
-        dut = self.dut
-        dut.entry_valid_i.value = 1
+        entry_values = self.entry_values
         if isinstance(item, Stopped):
-            dut.entry_kind_i.value = model.KIND_STOPPED
-            dut.entry_channel_i.value = item.channel
-            dut.entry_generation_i.value = item.generation
-            dut.entry_sample_i.value = item.sample
+            entry_values["kind"] = model.KIND_STOPPED
+            entry_values["channel"] = item.channel
+            entry_values["generation"] = item.generation
+            entry_values["sample"] = item.sample
             for name in ("ie", "qe", "ip", "qp", "il", "ql", "epoch", "phase", "frac"):
-                getattr(dut, f"entry_{name}_i").value = int(
-                    self.rng.integers(0, 1 << ENTRY_FIELDS[name]))
+                entry_values[name] = int(self.rng.integers(0, 1 << ENTRY_FIELDS[name]))
+            self.write_entry(1)
             return
         values = {
             "channel": item.channel, "saturated": sum(v << i for i, v in enumerate(item.saturated)),
@@ -281,9 +349,9 @@ class LoopBench:
         }
         for name, value in zip(("ie", "qe", "ip", "qp", "il", "ql"), item.sums):
             values[name] = value
-        dut.entry_kind_i.value = model.KIND_DUMP
+        entry_values["kind"] = model.KIND_DUMP
         for name, width in ENTRY_FIELDS.items():
-            getattr(dut, f"entry_{name}_i").value = values[name] & ((1 << width) - 1)
+            entry_values[name] = values[name] & ((1 << width) - 1)
         run = item.run
         run_values = {
             "n": run.n, "pull_profile": run.pull_profile, "lock_profile": run.lock_profile,
@@ -294,19 +362,36 @@ class LoopBench:
             "signal_level": run.signal_level,
         }
         for name, width in RUN_FIELDS.items():
-            getattr(dut, f"run_{name}_i").value = run_values[name] & ((1 << width) - 1)
+            entry_values[f"run_{name}"] = run_values[name] & ((1 << width) - 1)
+        self.write_entry(1)
 
     def drive_record_ready(self):
         ready = self.record_wait >= RECORD_TAKE_MAX - 1 or self.rng.random() < self.record_ready_chance
-        self.dut.record_ready_i.value = int(ready)
+        self.write_record_ready(int(ready))
 
     # -------------------------------------------------------------------------
     # Cycle loop
     # -------------------------------------------------------------------------
+    async def edge(self):
+        """The next falling edge, with the cycle before it observed."""
+        await self.falling
+        self.catch_up()
+
+    def catch_up(self):
+        """Observe a cycle driven at an earlier falling edge.
+
+        The harness words hold what the read-only phase of that cycle showed,
+        until the next rising edge, so whichever task reaches the falling
+        edge first observes the cycle.
+        """
+        if self.observe_due is not None and self.observe_due < get_sim_time():
+            self.observe_due = None
+            self.observe()
+
     async def run(self):
-        dut = self.dut
         while True:
-            await FallingEdge(dut.clk_i)
+            await self.falling
+            self.catch_up()
             self.cycle += 1
             if self.in_reset:
                 continue
@@ -325,33 +410,38 @@ class LoopBench:
                 else:
                     self.drive_idle()
             self.drive_record_ready()
-            await ReadOnly()
-            self.observe()
+            self.observe_due = get_sim_time()
 
     def observe(self):
-        dut = self.dut
         for item in self.pending:
             if item.profiles[-1] is not self.profiles:
                 item.profiles.append(self.profiles)
 
+        # entry ready, record valid, update valid, change and status in one word
+        monitor = int(self.monitor_word.value)
+        status = monitor & ((1 << self.status_width) - 1)
+        monitor >>= self.status_width
+        change = monitor & ((1 << self.change_width) - 1)
+        monitor >>= self.change_width
+        update_valid, record_valid, entry_ready = monitor & 1, monitor >> 1 & 1, monitor >> 2 & 1
+
         # update, status and change leave together
-        change = int(dut.change_o.value)
-        if int(dut.update_valid_o.value):
+        if update_valid:
             self.check_update(change)
         elif change:
             self.error(f"change pulse {change:#x} without an update")
-        self.check_status()
+        self.check_status(status)
 
         # record port
-        if int(dut.record_valid_o.value):
-            if int(dut.record_ready_i.value):
+        if record_valid:
+            if self.ready_written:
                 self.check_record()
                 self.record_wait = 0
             else:
                 self.record_wait += 1
 
         # queue port, popped on the next edge
-        if self.presented is not None and int(dut.entry_ready_o.value):
+        if self.presented is not None and entry_ready:
             wait = self.cycle - self.presented_since
             self.wait_max = max(self.wait_max, wait)
             self.pop_cycles.append(self.cycle)
@@ -372,16 +462,9 @@ class LoopBench:
         self.errors.append(text)
 
     def observed_update(self, change):
-        dut = self.dut
-        channel = int(dut.update_channel_o.value)
-        return {
-            "channel": channel,
-            "generation": int(dut.update_generation_o.value),
-            "carrier_loop": dut.update_carrier_loop_o.value.to_signed(),
-            "code_loop": dut.update_code_loop_o.value.to_signed(),
-            "effective": int(dut.update_effective_o.value),
-            "change": change,
-        }
+        update = split_word(int(self.update_word.value), self.update_layout)
+        update["change"] = change
+        return update
 
     @staticmethod
     def expected_update(entry, result):
@@ -410,7 +493,7 @@ class LoopBench:
         # every profile table present from the pop to the update may be the one read
         candidates = []
         for table in item.profiles:
-            state = copy.deepcopy(self.states[entry.channel])
+            state = copy.copy(self.states[entry.channel])
             result = model.loop_update(state, entry, table)
             candidates.append((state, result))
         item.matches = [(state, result) for state, result in candidates
@@ -422,8 +505,8 @@ class LoopBench:
         state, result = item.matches[0]
         self.states[entry.channel] = state
         self.count_cover(result)
-        self.status[entry.channel] = (int(result["stage"]), int(result["phase_lock"]),
-                                      int(result["freq_lock"]), int(result["signal_lost"]))
+        self.set_status(entry.channel, (int(result["stage"]), int(result["phase_lock"]),
+                                        int(result["freq_lock"]), int(result["signal_lost"])))
 
     def count_cover(self, result):
         cover = self.cover
@@ -435,23 +518,29 @@ class LoopBench:
         for key in ("stage", "phase_lock", "freq_lock", "signal_lost", "change"):
             cover[key] += int(bool(result[key]))
 
-    def check_status(self):
-        value = int(self.dut.status_o.value)
+    def set_status(self, channel, flags):
+        self.status[channel] = flags
+        stage, phase_lock, freq_lock, signal_lost = flags
+        bits = stage << 3 | phase_lock << 2 | freq_lock << 1 | signal_lost
+        self.status_word = self.status_word & ~(0xF << (4 * channel)) | bits << (4 * channel)
+
+    def clear_status(self):
+        self.status = [(0, 0, 0, 0)] * CHANNELS
+        self.status_word = 0
+
+    def check_status(self, value):
+        if value == self.status_word:
+            return
         for channel in range(CHANNELS):
             bits = value >> (4 * channel) & 0xF
             seen = (bits >> 3 & 1, bits >> 2 & 1, bits >> 1 & 1, bits & 1)
             if seen != self.status[channel]:
                 self.error(f"channel {channel} status {seen}, expected {self.status[channel]}")
-                self.status[channel] = seen
+                self.set_status(channel, seen)
 
     def observed_record(self):
-        dut = self.dut
-        record = {}
-        for name in RECORD_SIGNED:
-            record[name] = getattr(dut, f"record_{name}_o").value.to_signed()
-        for name in RECORD_UNSIGNED:
-            record[name] = int(getattr(dut, f"record_{name}_o").value)
-        return record
+        record = split_word(int(self.record_word.value), self.record_layout)
+        return {name: record[name] for name in RECORD_SIGNED + RECORD_UNSIGNED}
 
     @staticmethod
     def expected_record(entry, result):
@@ -510,12 +599,12 @@ class LoopBench:
     # -------------------------------------------------------------------------
     async def drain(self, limit=20000):
         for _ in range(limit):
-            await FallingEdge(self.dut.clk_i)
+            await self.edge()
             if (not self.stimulus and self.presented is None and not self.pending
                     and not self.expected_records):
                 break
         for _ in range(UPDATE_INTERVAL):
-            await FallingEdge(self.dut.clk_i)
+            await self.edge()
 
     def finish(self, name):
         self.dut._log.info(
@@ -527,6 +616,26 @@ class LoopBench:
         assert not self.expected_records, f"{len(self.expected_records)} records missing"
         assert self.checker_failures() == 0, "bound checker assertions failed"
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+
+
+def word_layout(fields, signed_names):
+    """(name, low bit, width, signed) of fields listed most significant first."""
+    layout = []
+    low = sum(width for _, width in fields)
+    for name, width in fields:
+        low -= width
+        layout.append((name, low, width, name in signed_names))
+    return layout
+
+
+def split_word(word, layout):
+    values = {}
+    for name, low, width, is_signed in layout:
+        value = word >> low & ((1 << width) - 1)
+        if is_signed and value >> (width - 1):
+            value -= 1 << width
+        values[name] = value
+    return values
 
 
 async def new_bench(dut, salt):
@@ -697,24 +806,24 @@ async def test_reset_mid_update(dut):
     for channel in range(4):
         bench.stimulus.append(channels.dump(channel))
     for _ in range(int(bench.rng.integers(60, 80))):
-        await FallingEdge(dut.clk_i)
+        await bench.edge()
 
     bench.in_reset = True
     dut.rst_ni.value = 0
-    dut.entry_valid_i.value = 0
+    bench.write_entry(0)
     for _ in range(4):
-        await FallingEdge(dut.clk_i)
+        await bench.edge()
         await ReadOnly()
         assert int(dut.update_valid_o.value) == 0 and int(dut.record_valid_o.value) == 0
         assert int(dut.change_o.value) == 0 and int(dut.status_o.value) == 0
-    await FallingEdge(dut.clk_i)
+    await bench.edge()
     dut.rst_ni.value = 1
     bench.stimulus.clear()
     bench.presented = None
     bench.pending.clear()
     bench.expected_records.clear()
     bench.states = [model.LoopState() for _ in range(CHANNELS)]
-    bench.status = [(0, 0, 0, 0)] * CHANNELS
+    bench.clear_status()
     bench.record_wait = 0
     for channel in range(CHANNELS):
         channels.restart(channel)
