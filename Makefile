@@ -120,7 +120,7 @@ coverage: coverage-trk
 # Tracking bank tests
 # -----------------------------------------------------------------------------
 TRK_TB_LIST   := $(BUILD)/sim/bba_trk_tb.f
-TRK_TESTS     := regs track many aid runtime lost corners stream reset random aiding
+TRK_TESTS     := regs track many aid runtime lost corners stream reset random aiding loops pull
 
 .PHONY: test-trk test-trk-unit-loop test-trk-unit-corr test-trk-regs-small
 
@@ -147,7 +147,7 @@ test-trk-%: $(TRK_TB_LIST)
 	$(call sim_cocotb,trk_$*,test_trk_$*,bba_trk_tb_top,$(TRK_TB_LIST),$(SEED),bba_trk_top)
 
 # Loop target repeats at their heavy size, each over half an hour
-TRK_HEAVY_TESTS := aiding
+TRK_HEAVY_TESTS := aiding loops pull
 
 .PHONY: test-heavy-trk
 test-heavy-trk: $(addprefix test-heavy-trk-,$(TRK_HEAVY_TESTS))
