@@ -98,6 +98,14 @@ reset        reset alone in mid-traffic and with a full input FIFO and a
              stopping channel, an APB access and a sample in the first cycle
              after reset, and a burst of register reads from that cycle on
 random       random APB, backpressure and traffic on three fixed seeds
+loops        PLL and DLL jitter of 8 channels handed over in lock at 40 dB-Hz
+             and T = 1 ms, and the code and carrier phase of 4 noiseless
+             channels in lock against the signal generator's truth
+pull         FLL pull-in of 8 channels from 0.2/T at 40 dB-Hz and T = 1 ms,
+             against a run of the model alone on the same samples
+aiding       a 5 Hz PLL through a 4 g step at 40 dB-Hz and T = 1 ms with and
+             without aiding commits every 20 ms, and a vector-mode channel
+             against the open-loop NCO prediction and a replay of the update
 ============ =================================================================
 
 The loop processor's unit test (``make test-trk-unit-loop``) drives random
@@ -114,7 +122,12 @@ Loop targets
 
 The targets of the loops are measured on the bit-exact model by
 ``dv/model/test_trk_targets.py``, at reduced size in ``make model-test`` and at
-full size in ``make model-targets``. They are the PLL phase and DLL code
+full size in ``make model-targets``. The modules ``loops``, ``pull`` and
+``aiding`` repeat them on the RTL at a reduced length, with every record equal
+to the model's. Their CI size runs a few dumps in about 6 minutes each, and
+``make test-heavy-trk`` runs them at 24, 40 and 60 dumps in about 40 minutes
+each. Only the heavy size of ``aiding`` reaches the slip of the unaided
+channel, 54 dumps after the step. They are the PLL phase and DLL code
 jitter at 40 dB-Hz and T = 1 ms against linear theory at the input C/N0 less
 the quantization loss of the specification, FLL pull-in from 0.2/T in 20
 seeds, a 5 Hz PLL through a 4 g step with and without aiding, vector mode

@@ -32,6 +32,34 @@ STANDARD_GRAVITY = 9.80665
 # =============================================================================
 # Parallel runs
 # =============================================================================
+# =============================================================================
+# Loop settings of the targets
+# =============================================================================
+CN0_DBHZ = 40.0
+JITTER_PROFILE = tm.profile_coefficients(10, 0, 2, T_DUMP)
+PULL_PROFILE = tm.profile_coefficients(0, 20, 1, T_DUMP)
+LOCK_PROFILE = tm.profile_coefficients(15, 10, 1, T_DUMP)
+AIDED_PROFILE = tm.profile_coefficients(5, 0, 1, T_DUMP)
+MEASURE_PROFILE = tm.profile_coefficients(15, 10, 3, T_DUMP)
+SETTLE_DUMPS = 200
+PULL_LIMIT = 300
+HOLD_DUMPS = 50
+LOCK_SETTINGS = dict(filter_shift=4, phase_fraction=128, freq_level=5000, promote=90, demote=50, signal_level=30)
+
+ACCELERATION_G = 4.0
+AID_PERIOD = round(0.020 * FS)
+STEP_SECONDS = 0.3
+AIDED_DUMPS = 1000
+
+# Record fields that a replay of the loop update must reproduce
+REPLAYED = ["PLL", "FLL", "DLL", "FLL_VALID", "STAGE", "PHASE_LOCK", "FREQ_LOCK", "LOCK_DIFF", "LOCK_POWER",
+            "LOCK_FREQ", "CARRIER_LOOP", "CODE_LOOP"]
+
+
+def wrapped(difference: float, period: float) -> float:
+    return abs((difference + period / 2) % period - period / 2)
+
+
 def workers() -> int:
     return max(1, int(os.environ.get("BBA_TRK_JOBS", min(8, os.cpu_count() or 1))))
 

@@ -12,6 +12,9 @@ from . import bba_trk_float_model as fl
 from . import bba_trk_model as tm
 from . import bba_trk_stimulus as st
 from . import bba_trk_targets as tt
+from .bba_trk_targets import (ACCELERATION_G, AID_PERIOD, AIDED_DUMPS, AIDED_PROFILE, CN0_DBHZ, HOLD_DUMPS,
+                              JITTER_PROFILE, LOCK_PROFILE, LOCK_SETTINGS, MEASURE_PROFILE, PULL_LIMIT,
+                              PULL_PROFILE, REPLAYED, SETTLE_DUMPS, STEP_SECONDS, wrapped)
 
 # Each target runs at CI size by default. BBA_TRK_FULL=1 adds the full-size
 # runs, which take several minutes each on eight cores.
@@ -19,7 +22,6 @@ FULL = os.environ.get("BBA_TRK_FULL", "0") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full-size run, set BBA_TRK_FULL=1")
 
 T = tt.T_DUMP
-CN0_DBHZ = 40.0
 WORD = 1 << 32
 
 # =============================================================================
@@ -36,24 +38,6 @@ SIZES = {
     "vector_dumps":    (400,   2000),
     "measure_seeds":   (1,     6),
 }
-
-# =============================================================================
-# Loop settings
-# =============================================================================
-JITTER_PROFILE = tm.profile_coefficients(10, 0, 2, T)
-PULL_PROFILE = tm.profile_coefficients(0, 20, 1, T)
-LOCK_PROFILE = tm.profile_coefficients(15, 10, 1, T)
-AIDED_PROFILE = tm.profile_coefficients(5, 0, 1, T)
-MEASURE_PROFILE = tm.profile_coefficients(15, 10, 3, T)
-SETTLE_DUMPS = 200
-PULL_LIMIT = 300
-HOLD_DUMPS = 50
-LOCK_SETTINGS = dict(filter_shift=4, phase_fraction=128, freq_level=5000, promote=90, demote=50, signal_level=30)
-
-ACCELERATION_G = 4.0
-AID_PERIOD = round(0.020 * tt.FS)
-STEP_SECONDS = 0.3
-AIDED_DUMPS = 1000
 
 
 def size(name: str, full: bool) -> int:
@@ -256,14 +240,6 @@ def test_aiding_full():
 # =============================================================================
 # Vector mode
 # =============================================================================
-REPLAYED = ["PLL", "FLL", "DLL", "FLL_VALID", "STAGE", "PHASE_LOCK", "FREQ_LOCK", "LOCK_DIFF", "LOCK_POWER",
-            "LOCK_FREQ", "CARRIER_LOOP", "CODE_LOOP"]
-
-
-def wrapped(difference: float, period: float) -> float:
-    return abs((difference + period / 2) % period - period / 2)
-
-
 def check_vector_mode(full: bool):
     seed = 11
     dumps = size("vector_dumps", full)

@@ -13,7 +13,6 @@ from model import bba_trk_float_model as fl
 from model import bba_trk_model as tm
 from model import bba_trk_stimulus as st
 from model import bba_trk_targets as tt
-from model import test_trk_targets as targets
 
 from bba_trk_flow import new_bench, stop_all
 from bba_trk_scoreboard import KIND_DUMP, parse_record
@@ -47,8 +46,8 @@ TAGS = {AIDED: 0xA1D0, UNAIDED: 0xA1D1, VECTOR: 0x7EC0}
 
 AIDED_PROFILE_INDEX = 0
 VECTOR_PROFILE_INDEX = 1
-PROFILES = [targets.AIDED_PROFILE, targets.LOCK_PROFILE, targets.AIDED_PROFILE,
-            targets.AIDED_PROFILE]
+PROFILES = [tt.AIDED_PROFILE, tt.LOCK_PROFILE, tt.AIDED_PROFILE,
+            tt.AIDED_PROFILE]
 
 AIDING_SEED = 0
 VECTOR_SEED = 11
@@ -57,7 +56,7 @@ VECTOR_SEED = 11
 def run_config(**changes) -> tm.RunCfg:
     settings = dict(n=tt.PERIODS, pull_profile=AIDED_PROFILE_INDEX,
                     lock_profile=AIDED_PROFILE_INDEX, auto=0, force_stage=1,
-                    **targets.LOCK_SETTINGS)
+                    **tt.LOCK_SETTINGS)
     settings.update(changes)
     return tm.RunCfg(**settings)
 
@@ -85,7 +84,7 @@ class Scene:
     step_dumps: int = STEP_DUMPS
 
     def __post_init__(self):
-        rate = targets.ACCELERATION_G * tt.STANDARD_GRAVITY / tt.L1_WAVELENGTH
+        rate = tt.ACCELERATION_G * tt.STANDARD_GRAVITY / tt.L1_WAVELENGTH
         self.step = START + self.step_dumps * SAMPLES_PER_DUMP + 1
         self.last = START + (self.dumps + 1) * SAMPLES_PER_DUMP
         self.total = self.last + SETTLE_SAMPLES
@@ -114,10 +113,10 @@ class Scene:
 
         # The step lands just after a commit, so the aiding misses it for almost 20 ms
         self.aided_commits = tt.aiding_commits(self.aiding, self.step - 1, self.last,
-                                               targets.AID_PERIOD)
+                                               tt.AID_PERIOD)
         offsets = np.random.default_rng([0xAC, VECTOR_SEED]).integers(-4000, 4000, size=1000)
         self.vector_commits = tt.aiding_commits(self.vector, START + 3000, self.last,
-                                                targets.AID_PERIOD + 123,
+                                                tt.AID_PERIOD + 123,
                                                 code_offset=lambda k: int(offsets[k]))
 
         # Lock stage forced over the first two dumps, then automatic
@@ -250,7 +249,7 @@ def replay_mismatches(scene: Scene, records) -> list:
                              run=scene.vector_run, sums=sums(fields),
                              saturated=(False,) * 3)
         update = tm.loop_update(state, entry, PROFILES)
-        if any(int(fields[key.lower()]) != int(update[key.lower()]) for key in targets.REPLAYED):
+        if any(int(fields[key.lower()]) != int(update[key.lower()]) for key in tt.REPLAYED):
             mismatches.append(fields["dump_sample"])
     return mismatches
 
@@ -274,7 +273,7 @@ def float_outliers(scene: Scene, records) -> list:
         # Small sums are not scaled up before the CORDIC, so allow about 8 LSB
         # of its truncation on the 16-bit inputs.
         pll = fl.pll_error(prompt, pilot) * 65536
-        bad = targets.wrapped(fields["pll"] - pll, period) > 4 + 8 * 65536 / (
+        bad = tt.wrapped(fields["pll"] - pll, period) > 4 + 8 * 65536 / (
             2 * math.pi * abs(prompt) / scale + 1)
         dll = fl.dll_error(early, late) * 32768
         total = 1.6468 * (abs(early) + abs(late)) / scale
@@ -283,7 +282,7 @@ def float_outliers(scene: Scene, records) -> list:
             fll = fl.fll_error(previous, prompt, pilot) * 65536
             product = abs(previous) * abs(prompt) / scale ** 2
             product /= 2.0 ** max(0, math.ceil(math.log2(product + 1)) - 15)
-            bad |= targets.wrapped(fields["fll"] - fll, period) > 4 + 8 * 65536 / (
+            bad |= tt.wrapped(fields["fll"] - fll, period) > 4 + 8 * 65536 / (
                 2 * math.pi * product + 1)
         if bad:
             outliers.append(fields["dump_sample"])

@@ -13,7 +13,6 @@ from model import bba_trk_float_model as fl
 from model import bba_trk_model as tm
 from model import bba_trk_stimulus as st
 from model import bba_trk_targets as tt
-from model import test_trk_targets as targets
 
 from bba_trk_bench import TrkBench
 from bba_trk_scoreboard import KIND_DUMP, parse_record, without_drops
@@ -22,7 +21,7 @@ WORD = 1 << 32
 T = tt.T_DUMP
 CODE_LENGTH = tt.CODE_LENGTH
 SAMPLES_PER_DUMP = tt.SAMPLES_PER_DUMP
-CN0_DBHZ = targets.CN0_DBHZ
+CN0_DBHZ = tt.CN0_DBHZ
 NOISE_SIGMA = 2.0
 
 # First sample of every channel. The set-up is written before any sample is
@@ -33,13 +32,13 @@ NOISE_BLOCK = 1 << 16
 HEAVY = os.environ.get("BBA_TRK_HEAVY", "0") == "1"
 
 # Loop settings of the model targets
-JITTER_PROFILE = targets.JITTER_PROFILE
-PULL_PROFILE = targets.PULL_PROFILE
-LOCK_PROFILE = targets.LOCK_PROFILE
-MEASURE_PROFILE = targets.MEASURE_PROFILE
-LOCK_SETTINGS = targets.LOCK_SETTINGS
-PULL_LIMIT = targets.PULL_LIMIT
-HOLD_DUMPS = targets.HOLD_DUMPS
+JITTER_PROFILE = tt.JITTER_PROFILE
+PULL_PROFILE = tt.PULL_PROFILE
+LOCK_PROFILE = tt.LOCK_PROFILE
+MEASURE_PROFILE = tt.MEASURE_PROFILE
+LOCK_SETTINGS = tt.LOCK_SETTINGS
+PULL_LIMIT = tt.PULL_LIMIT
+HOLD_DUMPS = tt.HOLD_DUMPS
 
 
 def size(sizes: dict, name: str) -> int:
