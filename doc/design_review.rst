@@ -237,9 +237,8 @@ was built, entered the same way.
        in the input FIFO, because that sample lies more than 2^31 behind T.
        Found by the sample-order proof.
      - wrong result
-     - Leads above 2^31 - 8 are refused.
-     - ``test_trk_regs.command_refusals`` (leads of 2^31 - 8 and 2^31 - 7);
-       ``make formal-trk-samples``
+     - Leads above 2^31 - 8 are refused (lowered further by TR-10).
+     - ``make formal-trk-samples``
    * - TR-9
      - The frequency lock filter starts a run at zero, so it reads as lock on
        the first updates, before the FLL has measured anything, and a channel
@@ -248,6 +247,27 @@ was built, entered the same way.
      - Frequency lock needs a valid FLL in the update, and the first valid FLL
        of a run loads the filter directly.
      - ``test_trk_model.test_stage_machine``, ``make test-trk-unit-loop``
+   * - TR-10
+     - While samples are lost, the sample counter runs ahead of the samples
+       still waiting, so a sample can reach a channel up to 120 numbers
+       behind C (96 cycles in a full FIFO and 24 in the sweep). A lead just
+       under 2^31 then makes such a sample look due. Found by the invariants
+       of the sample-order proof.
+     - wrong result
+     - Leads of starts and aiding commits above 2^31 - 128 are refused.
+     - ``test_trk_regs.command_refusals`` (leads of 2^31 - 128 and
+       2^31 - 127), ``test_trk_corners.largest_lead_behind_lost_samples``
+   * - TR-11
+     - A stop accepted while an empty sweep was under way stopped the channel
+       on that sweep, so a sample below C that arrived after the sweep started
+       was never processed, and a dump due on it gave no record. Found by the
+       sample-order proof.
+     - wrong result
+     - An empty sweep carries the sample count of its first cycle as its
+       number, and a stopping channel stops on the first sweep whose number
+       n satisfies n - C >= 0, with or without a sample.
+     - ``test_trk_corners.stop_during_empty_sweep``,
+       ``make formal-trk-samples``
 
 Checks that held
 ----------------

@@ -144,10 +144,12 @@ registers act on any write, whatever the strobes.
 
 The lead of a timestamp T is the difference T - C modulo 2^32, where C is
 ``SAMPLE_COUNT`` in the cycle of the access phase, that is, the number of the
-next sample to arrive. A legal lead lies between 8 and 2^31 - 8. The upper
+next sample to arrive. A legal lead lies between 8 and 2^31 - 128. The upper
 limit keeps the signed difference of T from every sample still in the input
 FIFO or the sweep negative, so a timestamp far ahead can never match a sample
-that arrived before it was written.
+that arrived before it was written. Such a sample is at most 120 numbers
+behind C, because it waits at most 96 cycles in a full FIFO and 24 in the
+sweep, and C rises by at most one per cycle while samples are lost.
 
 Register map
 ------------
@@ -354,7 +356,7 @@ where C is the sample count of the access phase. The start is refused when:
 - ``CHIP`` is not below the slot's ``LENGTH``, or ``SEC_INDEX`` is not below
   its ``SEC_LENGTH``;
 - ``HALF`` exceeds 2^31;
-- with ``TIMED``, the lead of T is below 8 or above 2^31 - 8.
+- with ``TIMED``, the lead of T is below 8 or above 2^31 - 128.
 
 A start increments the channel's generation, latches the run-time fields
 and loads the chips. The channel runs from the first sample it
@@ -371,8 +373,10 @@ With C the sample count of the access phase, the channel still processes
 every sample numbered below C, but none at or after C. Samples below C that
 are still in the input FIFO are therefore processed. The channel writes its
 STOPPED entry in its cycle of the first sweep that either carries a sample
-whose number n satisfies n - C >= 0 or carries no sample. Every dump before
-that entry still yields its record. The partial integration is dropped. A
+whose number n satisfies n - C >= 0, or carries no sample and starts with a
+sample count S that satisfies S - C >= 0. An empty sweep with S below C can
+be followed by samples below C, which the channel must still process. Every
+dump before that entry still yields its record. The partial integration is dropped. A
 stop clears a pending aiding commit. The STOPPED record carries C as
 ``STOP_SAMPLE``.
 
@@ -398,8 +402,8 @@ Aiding commit
 
 A write of ``CH_COMMAND`` with ``AID`` commits the aiding staging to the
 channel. The commit is refused when the channel is not PENDING or RUNNING, or
-when the lead of ``AID_TIME`` is below 8 or above 2^31 - 8. The channel applies the
-commit on the first sample it processes whose number n satisfies
+when the lead of ``AID_TIME`` is below 8 or above 2^31 - 128. The channel
+applies the commit on the first sample it processes whose number n satisfies
 n - ``AID_TIME`` >= 0. It then replaces its carrier base word with
 ``AID_CARRIER``, clearing the ramp's fraction, its rate with ``AID_RATE`` and
 its code offset with ``AID_CODE``. A commit that is already due on a PENDING

@@ -59,7 +59,9 @@ Port                            Dir   Type                    Meaning
 
 ``slot`` counts 0 to 23 from the first cycle after reset and then every
 cycle. ``valid``, ``number``, ``gap`` and the sample change only when
-``slot`` is 0, and they hold for the whole sweep.
+``slot`` is 0, and they hold for the whole sweep. A sweep without a sample
+(``valid`` low) carries in ``number`` the sample counter C of its first
+cycle, which a stopping channel compares with its stop count.
 
 Code store
 ----------

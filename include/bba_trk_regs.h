@@ -193,6 +193,7 @@
 #define BBA_TRK_N_MIN                   1u
 #define BBA_TRK_N_MAX                   20u
 #define BBA_TRK_MIN_LEAD                8u
+#define BBA_TRK_MAX_LEAD                0x7FFFFF80u
 #define BBA_TRK_UPDATE_DELAY            128u
 #define BBA_TRK_INPUT_FIFO_DEPTH        4u
 #define BBA_TRK_RECORD_FIFO_BEATS       256u

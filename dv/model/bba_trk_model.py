@@ -749,8 +749,8 @@ def _lead(time: int, count: int) -> int:
 
 
 def _lead_legal(time: int, count: int) -> bool:
-    """A timestamp's lead on the count lies between 8 and 2^31 - 8."""
-    return START_LEAD <= (time - count) % (1 << 32) <= (1 << 31) - START_LEAD
+    """A timestamp's lead on the count lies between 8 and 2^31 - 128."""
+    return START_LEAD <= (time - count) % (1 << 32) <= (1 << 31) - 128
 
 
 def _accumulate(start, values: np.ndarray):

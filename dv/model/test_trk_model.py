@@ -818,14 +818,14 @@ def test_start_refusals():
     write_ok(model, base + tm.CH_SPACING, 1 << 31)
     assert model.apb_read(tm.REG_ACTIVE)[0] == 0
 
-    # timed starts need a lead of 8 to 2^31 - 8
+    # timed starts need a lead of 8 to 2^31 - 128
     model.port_samples(0, np.zeros(1000, dtype=np.int64), np.zeros(1000, dtype=np.int64))
-    for lead in (7, 0, -1, -(1 << 31), (1 << 31) - 7, (1 << 31) - 1):
+    for lead in (7, 0, -1, -(1 << 31), (1 << 31) - 127, (1 << 31) - 8, (1 << 31) - 1):
         write_ok(model, base + tm.CH_START_TIME, (1000 + lead) & (WORD - 1))
         assert start(model, 1, timed=True), lead
     assert model.apb_read(tm.REG_ACTIVE)[0] == 0
     assert model.channels[1].generation == 0
-    write_ok(model, base + tm.CH_START_TIME, 1000 + (1 << 31) - 8)
+    write_ok(model, base + tm.CH_START_TIME, 1000 + (1 << 31) - 128)
     assert not start(model, 1, timed=True)
     assert not model.apb_write(base, tm.COMMAND_STOP)
     write_ok(model, base + tm.CH_START_TIME, 1008)
@@ -837,7 +837,7 @@ def test_aiding_refusals():
     model = running_model()
     base = channel_base(0)
     assert not start(model, 0, count=0)
-    for lead in (7, -1, 1 << 31):
+    for lead in (7, -1, (1 << 31) - 127, 1 << 31):
         write_ok(model, tm.REG_AID_TIME, lead & (WORD - 1))
         assert model.apb_write(base, tm.COMMAND_AID), lead
     write_ok(model, tm.REG_AID_TIME, 8)

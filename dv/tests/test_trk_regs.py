@@ -176,10 +176,10 @@ async def command_refusals(dut):
     # Start leads, with no sample moving so C stays put
     count = bench.samples_taken()
     for lead, refused in ((7, True), (-1, True), (1 << 31, True), (0, True),
-                          ((1 << 31) - 7, True), (8, False)):
+                          ((1 << 31) - 8, True), ((1 << 31) - 127, True), (8, False)):
         await set_fields(1, start_time=regs.word(count + lead))
         await bench.start_channel(1, timed=True, expect_error=refused)
-    await set_fields(2, start_time=regs.word(count + (1 << 31) - 8))
+    await set_fields(2, start_time=regs.word(count + (1 << 31) - 128))
     await bench.start_channel(2, timed=True, expect_error=False)
 
     # A start with no strobe set still acts, and the edge values are accepted
@@ -217,7 +217,8 @@ async def command_refusals(dut):
 
     # Aiding commit leads on a PENDING channel
     count = bench.samples_taken()
-    for lead, refused in ((7, True), (-5, True), ((1 << 31) - 7, True), (8, False),
+    for lead, refused in ((7, True), (-5, True), ((1 << 31) - 8, True),
+                          ((1 << 31) - 127, True), (8, False), ((1 << 31) - 128, False),
                           (1 << 30, False)):
         await bench.write(regs.AID_TIME, regs.word(count + lead))
         await bench.command(1, regs.COMMAND_AID, expect_error=refused)

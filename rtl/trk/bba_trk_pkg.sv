@@ -194,7 +194,9 @@ package bba_trk_pkg;
   // ===========================================================================
   // Ingress to channel pipeline
   // ===========================================================================
-  // Held for the 24 cycles of a sweep; slot counts the cycles 0 to 23
+  // Held for the 24 cycles of a sweep; slot counts the cycles 0 to 23. A
+  // sweep without a sample carries the sample count of its first cycle as its
+  // number, so that stops can be decided on it.
   typedef struct packed {
     logic                               valid;
     logic [ChannelWidth-1:0]            slot;

@@ -16,6 +16,8 @@ bind bba_trk_channel bba_trk_channel_checker u_channel_checker (
     .channel_control_error_o         (channel_control_error_o),
     .phase                           (u_table.phase_q),
     .front_start                     (u_table.front_start),
+    .front_process                   (u_table.front_process),
+    .front_stop                      (u_table.front_stop),
     .load_issue                      (u_fetch.load_issue),
     .advance_issue                   (u_fetch.advance_issue),
     .fetch_channel                   (u_fetch.fetch_channel_q),

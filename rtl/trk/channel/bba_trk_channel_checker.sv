@@ -26,6 +26,8 @@ module bba_trk_channel_checker
     // Internal state
     input phase_e [  ChannelMax-1:0]                     phase,
     input logic                                          front_start,
+    input logic                                          front_process,
+    input logic                                          front_stop,
     input logic                                          load_issue,
     input logic                                          advance_issue,
     input logic   [ChannelWidth-1:0]                     fetch_channel,
@@ -113,10 +115,13 @@ module bba_trk_channel_checker
   // States and STOPPED ops per channel
   // ===========================================================================
   for (genvar ch = 0; ch < ChannelMax; ch++) begin : g_channel
-    logic stop_owed_q;
-    logic stop_sent_q;
-    logic stop_op;
-    logic stopped;
+    logic                        stop_owed_q;
+    logic                        stop_sent_q;
+    logic                        stop_op;
+    logic                        stopped;
+    logic [SampleCountWidth-1:0] stop_count_q;
+    logic [SampleCountWidth-1:0] stop_distance;
+    logic                        stop_front;
 
     assign stop_op = channel_corr_op_o.stop && (channel_corr_op_o.channel == ChannelWidth'(ch));
     assign stopped = record_channel_stopped_i
@@ -141,6 +146,45 @@ module bba_trk_channel_checker
         end
       end
     end
+
+    // Stop count from the command itself
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stop_count_q <= '0;
+      end else if (control_channel_command_i.valid && (control_channel_command_i.kind == CmdStop)
+                   && (control_channel_command_i.channel == ChannelWidth'(ch))) begin
+        stop_count_q <= control_channel_command_i.time_stamp;
+      end
+    end
+
+    // The sweep number is the sample, or the count at the first cycle of an
+    // empty sweep. Either way it decides between processing and stopping.
+    assign stop_distance = ingress_channel_sweep_i.number - stop_count_q;
+    assign stop_front = (slot == ChannelWidth'(ch))
+        && ((phase[ch] == PhaseStopPending) || (phase[ch] == PhaseStopRunning));
+
+    stop_at_first_sweep_past_count :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+        stop_front |-> (front_stop == !stop_distance[SampleCountWidth-1]))
+    else
+      $error(
+          "channel %0d: stop decision differs from the sweep number %0d against C %0d",
+          ch,
+          ingress_channel_sweep_i.number,
+          stop_count_q
+      );
+
+    stopping_processes_below_count :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+        stop_front && front_process |-> ingress_channel_sweep_i.valid
+                                        && stop_distance[SampleCountWidth-1])
+    else
+      $error(
+          "channel %0d: sample %0d processed at or after C %0d",
+          ch,
+          ingress_channel_sweep_i.number,
+          stop_count_q
+      );
 
     state_path :
     assert property (@(posedge clk_i) disable iff (!checker_rst_n)

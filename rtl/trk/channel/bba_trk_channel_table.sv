@@ -127,7 +127,10 @@ module bba_trk_channel_table
   assign front_continue = has_sample
       && ((slot_phase == PhaseRunning) || ((slot_phase == PhaseStopRunning) && before_stop));
   assign front_process = front_start || front_continue;
-  assign front_stop = stopping && (!has_sample || !before_stop);
+  // An empty sweep carries the count at its first cycle, so it stops the
+  // channel only when it began at or after the stop. One that began earlier
+  // can be followed by samples below C.
+  assign front_stop = stopping && !before_stop;
   assign front_error = front_process && entry.await_valid && reached(
       sweep.number, entry.await_time
   );

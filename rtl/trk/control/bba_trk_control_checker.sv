@@ -189,7 +189,7 @@ module bba_trk_control_checker
 
   property timed_command_lead_p;
     @(posedge clk_i) disable iff (!rst_ni) command.valid && command.kind != CmdStop |->
-        command_lead >= MinLead && command_lead <= (1 << (SampleCountWidth - 1)) - MinLead;
+        command_lead >= MinLead && command_lead <= LeadMax;
   endproperty
   assert property (timed_command_lead_p)
   else $error("control: start or aiding commit with a lead outside its window");

@@ -30,7 +30,6 @@ module bba_trk_control_commands
 );
 
   localparam logic [SampleCountWidth-1:0] LeadMin = MinLead;
-  localparam logic [SampleCountWidth-1:0] LeadMax = (1 << (SampleCountWidth - 1)) - MinLead;
 
   // Decode fields of the other pages
   logic unused_decode;

@@ -101,6 +101,11 @@ package bba_trk_control_pkg;
   localparam int unsigned CommandStop = 2;
   localparam int unsigned CommandAid = 3;
 
+  // Lead window of CH_START_TIME and AID_TIME. A kept sample can trail the
+  // count by 120 while samples are lost, so the top keeps 128 below 2^31.
+  localparam int unsigned LeadMargin = 128;
+  localparam logic [SampleCountWidth-1:0] LeadMax = (1 << (SampleCountWidth - 1)) - LeadMargin;
+
   // CH_STATUS
   localparam int unsigned ChanStatusStateLsb = 0;
   localparam int unsigned ChanStatusStage = 2;

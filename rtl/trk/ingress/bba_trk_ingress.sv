@@ -19,6 +19,7 @@ module bba_trk_ingress
 
   localparam int unsigned FifoCountWidth = $clog2(InputFifoDepth + 1);
   localparam logic [ChannelWidth-1:0] SlotLast = ChannelWidth'(SweepCycles - 1);
+  localparam logic [FifoCountWidth-1:0] FifoCountLast = FifoCountWidth'(InputFifoDepth - 1);
 
   // ===========================================================================
   // Local types
@@ -36,6 +37,7 @@ module bba_trk_ingress
   logic                                 gap_pending_q;
   logic                                 sample_taken;
   logic                                 sample_lost;
+  logic                                 fifo_held_full;
   input_sample_t                        port_sample;
 
   logic                                 fifo_push;
@@ -60,10 +62,13 @@ module bba_trk_ingress
     end
   end
 
-  // The loss test uses the occupancy at the start of the cycle, so a sample
-  // that meets a full FIFO is lost even when the sweep pops in that cycle.
-  assign sample_lost  = sample_valid_i && fifo_full;
-  assign sample_taken = sample_valid_i && !fifo_full;
+  // The sweep pops its sample one cycle before it starts, but that sample
+  // still counts as held in the first cycle of the sweep. Four are held then
+  // when three remain in the FIFO, and a sample arriving in that cycle is lost.
+  assign fifo_held_full = fifo_full ||
+      (sweep_q.slot == '0 && sweep_q.valid && fifo_count == FifoCountLast);
+  assign sample_lost = sample_valid_i && fifo_held_full;
+  assign sample_taken = sample_valid_i && !fifo_held_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,16 +108,13 @@ module bba_trk_ingress
       .count_o    (fifo_count)
   );
 
-  logic unused_fifo_count;
-  assign unused_fifo_count = ^fifo_count;
-
   // ===========================================================================
   // Sweep
   // ===========================================================================
   assign sweep_load = sweep_q.slot == SlotLast;
 
   always_comb begin
-    next_sweep = '{valid: 1'b0, slot: '0, number: '0, gap: 1'b0, i: '0, q: '0};
+    next_sweep = '{valid: 1'b0, slot: '0, number: sample_count_q, gap: 1'b0, i: '0, q: '0};
     if (!fifo_empty) begin
       next_sweep.valid  = 1'b1;
       next_sweep.number = fifo_head.number;

@@ -12,6 +12,7 @@ bind bba_trk_ingress bba_trk_ingress_checker u_ingress_checker (
     .fifo_pop               (fifo_pop),
     .fifo_full              (fifo_full),
     .fifo_empty             (fifo_empty),
+    .fifo_count             (fifo_count),
     .sweep_load             (sweep_load),
     .ingress_channel_sweep_o(ingress_channel_sweep_o),
     .ingress_control_count_o(ingress_control_count_o),

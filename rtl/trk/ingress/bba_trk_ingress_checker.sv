@@ -4,7 +4,9 @@
 
 module bba_trk_ingress_checker
   import bba_trk_pkg::*;
-(
+#(
+    localparam int unsigned FifoCountWidth = $clog2(InputFifoDepth + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -16,6 +18,7 @@ module bba_trk_ingress_checker
     input logic fifo_pop,
     input logic fifo_full,
     input logic fifo_empty,
+    input logic [FifoCountWidth-1:0] fifo_count,
     input logic sweep_load,
 
     input sweep_t                        ingress_channel_sweep_o,
@@ -52,32 +55,44 @@ module bba_trk_ingress_checker
   // ===========================================================================
   // Reference ingress
   // ===========================================================================
-  // A sample is lost when four taken samples wait at the start of its cycle.
-  // The sweep whose slot 0 falls in cycle t + 1 may take a sample that
-  // arrived in cycle t.
-  sweep_fields_t                        expected_q     [$];
+  // Occupancy is taken at the start of the cycle. The sweep starting in cycle t
+  // takes the oldest sample held then, which leaves the FIFO in cycle t, so a
+  // sample arriving in t sees it still held. A sample taken in cycle t is held
+  // from cycle t + 1.
+  sweep_fields_t                        held_q          [$];
   logic          [SampleCountWidth-1:0] count_q;
   logic                                 gap_q;
   logic          [    ChannelWidth-1:0] slot_q;
-  sweep_fields_t                        next_sweep_q;
   sweep_fields_t                        sweep_fields_q;
   sweep_fields_t                        arriving;
+  sweep_fields_t                        oldest;
+  logic                                 held_full;
   logic                                 arriving_lost;
   logic                                 arriving_taken;
+  logic          [  FifoCountWidth-1:0] held_count;
+  logic          [  FifoCountWidth-1:0] fifo_held_count;
 
   always_comb begin
-    arriving_lost  = sample_valid_i && (expected_q.size() == InputFifoDepth);
+    held_count     = FifoCountWidth'(held_q.size());
+    held_full      = held_q.size() == InputFifoDepth;
+    arriving_lost  = sample_valid_i && held_full;
     arriving_taken = sample_valid_i && !arriving_lost;
     arriving       = '{valid: 1'b1, number: count_q, gap: gap_q, i: sample_i_i, q: sample_q_i};
+    oldest         = '{valid: 1'b0, number: count_q, gap: 1'b0, i: '0, q: '0};
+    if (held_q.size() != 0) begin
+      oldest = held_q[0];
+    end
   end
+
+  // The design pops in slot 23 and holds the popped sample in the sweep
+  assign fifo_held_count = fifo_count + FifoCountWidth'(sweep.slot == '0 && sweep.valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expected_q.delete();
+      held_q.delete();
       count_q        <= '0;
       gap_q          <= 1'b0;
       slot_q         <= '0;
-      next_sweep_q   <= '0;
       sweep_fields_q <= '0;
     end else begin
       if (sample_valid_i) begin
@@ -87,16 +102,11 @@ module bba_trk_ingress_checker
       slot_q         <= (slot_q == SlotLast) ? '0 : slot_q + 1'b1;
       sweep_fields_q <= sweep_fields;
 
-      if (arriving_taken) begin
-        expected_q.push_back(arriving);
+      if (slot_q == '0 && held_q.size() != 0) begin
+        void'(held_q.pop_front());
       end
-      if (slot_q == SlotLast) begin
-        if (expected_q.size() != 0 || arriving_taken) begin
-          next_sweep_q <= (expected_q.size() != 0) ? expected_q[0] : arriving;
-          void'(expected_q.pop_front());
-        end else begin
-          next_sweep_q <= '0;
-        end
+      if (arriving_taken) begin
+        held_q.push_back(arriving);
       end
     end
   end
@@ -112,14 +122,26 @@ module bba_trk_ingress_checker
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) fifo_push |-> !fifo_full)
   else $error("FIFO written while full");
 
-  full_only_when_counted :
-  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
-      fifo_full == (expected_q.size() == InputFifoDepth))
-  else $error("FIFO full flag differs from the reference occupancy");
+  held_count_matches :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) fifo_held_count == held_count)
+  else $error("FIFO and sweep occupancy differs from the reference");
+
+  full_only_when_held :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) fifo_full |-> held_full)
+  else $error("FIFO full flag without four held samples");
 
   lost_pulse :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) ingress_control_lost_o == arriving_lost)
   else $error("lost pulse is not in the cycle of the lost sample");
+
+  lost_at_sweep_start :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      sample_valid_i && slot_q == '0 && held_full |-> ingress_control_lost_o && !fifo_push)
+  else $error("sample kept in the first cycle of a sweep with four held");
+
+  lost_at_sweep_start_seen :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      sample_valid_i && slot_q == '0 && held_full);
 
   pop_only_at_sweep_start :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
@@ -140,8 +162,13 @@ module bba_trk_ingress_checker
 
   sweep_takes_oldest :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
-      sweep.slot == '0 |-> sweep_fields == next_sweep_q)
-  else $error("sweep sample %0d, expected %0d", sweep.number, next_sweep_q.number);
+      sweep.slot == '0 |-> sweep_fields == oldest)
+  else $error("sweep sample %0d, expected %0d", sweep.number, oldest.number);
+
+  empty_sweep_count :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      sweep.slot == '0 && !sweep.valid |-> sweep.number == count_q)
+  else $error("empty sweep number %0d, count %0d", sweep.number, count_q);
 
   sweep_fields_stable :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
