@@ -33,45 +33,99 @@ two tasks running side by side.
 =============== ============================ ======= =========== ====== ========= ========
 Property        Harness                      Task    Engine      Result Depth     Run time
 =============== ============================ ======= =========== ====== ========= ========
-Sample order    ``bba_trk_formal_samples``   bmc     BMC         passed 40 cycles 87 s
+Sample order    ``bba_trk_formal_samples``   lemmas  k-induction proved unbounded 58 s
+Sample order    ``bba_trk_formal_samples``   order   k-induction proved unbounded 97 s
 Record order    ``bba_trk_formal_records``   order   k-induction proved unbounded 101 s
 One outcome     ``bba_trk_formal_records``   outcome PDR         proved unbounded 23 s
 Update latency  ``bba_trk_formal_records``   latency k-induction proved unbounded 21 s
 Queue wait      ``bba_trk_formal_records``   wait    k-induction proved unbounded 143 s
 =============== ============================ ======= =========== ====== ========= ========
 
-The sample order result is weak. A depth of 40 cycles reaches the first
-accumulate of a channel started in its first sweeps, and PDR did not converge
-in 300 s on that harness. The k-induction tasks use an induction length of 2
-cycles, with Bitwuzla for the record order and the queue wait and Yices for
-the update latency. A task that ends in any state other than proved fails.
+The k-induction tasks use an induction length of 1 cycle for the sample order
+and 2 cycles for the others, with Bitwuzla for the sample order, the record
+order and the queue wait and Yices for the update latency. A task that ends in any state other than proved fails.
 
 Sample order
 ============
 
-The harness contains the ingress and the channel pipeline. Commands, start
-fields, run-time fields, slots, fetched chips and loop updates are free. A
-command names one of the three channels, a stop carries the sample count of
-its own cycle, and a start leads the count by 8 to 2^30 - 1 samples, a
-narrower range than the 8 to 2^31 - 8 that the block accepts. The record unit
-reports a STOPPED record only after the channel's STOPPED op. Samples arrive
-freely at the port, so losses occur.
+The harness contains the ingress and the channel pipeline as they are.
+Commands, start fields, run-time fields, slots, fetched chips and loop
+updates are free. A command names one of the three channels, a stop carries
+the sample count of its own cycle, and a start leads the count by 8 to
+2^30 - 1 samples, a narrower range than the 8 to 2^31 - 128 that the block
+accepts. The record unit reports a STOPPED record only after the channel's
+STOPPED op. Samples arrive freely at the port, so losses occur.
 
 One channel and one sample number are picked freely and held. The run window
-of the channel opens with the arrival of the first sample at or after T and
-closes with the accepted
-stop command. The watched sample is expected when it arrives inside the window
-and is not lost. The assertions require that an accumulate op of the channel
-carries the watched sample only when it is expected and only once, that a later
-sample is accumulated only after an expected watched sample, that an earlier
-sample is never accumulated after it, and that the STOPPED op finds no
-expected sample left. Because both choices are free, this covers every sample
-of every channel.
+of the channel opens with the first kept sample whose number n satisfies
+n - T >= 0 and closes with the accepted stop command. Every arrival of the
+watched number starts a new watch, in which the sample is lost, early, inside
+the window or late, so the sample count may wrap any number of times. The
+assertions are listed below.
+
+==================== ==========================================================
+Assertion            Requirement
+==================== ==========================================================
+``a_taken_expected`` an accumulate op of the channel carries the watched
+                     sample only when it is inside the window
+``a_taken_once``     the watched sample is accumulated at most once
+``a_no_skip``        a later sample is accumulated only after an inside
+                     watched sample
+``a_in_order``       an earlier sample is never accumulated after it, while
+                     the count lies within 2^31 of its arrival
+``a_none_left``      the STOPPED op finds no inside sample left
+==================== ==========================================================
+
+Because both choices are free, this covers every sample of every channel.
+
+Both tasks are proved by induction of length one with Bitwuzla, so the
+result holds for unbounded time. The induction needs invariants, which
+``bba_trk_formal_samples_helpers`` states as assertions. They say that the
+input FIFO and the sweep hold kept samples in arrival order with bounded
+ages, that pipeline stage k holds the step its channel took k cycles earlier
+on that sweep's sample, that the channel's phase, start time and stop count
+match the harness window, and where the watched sample is held for each of
+its classes. They also state the loss rule: a sample is lost exactly when
+four are held at the start of its cycle, where the sample of a sweep still
+counts as held in the sweep's first cycle. The age of every number in flight (the count less that number)
+is kept as a counter of its own and tied to the number by an equality,
+because bounds on differences of free 32-bit words took the solvers many
+minutes.
+
+The ``lemmas`` task proves the invariants of the ingress, the pipeline and
+the run window (``h_*``). The ``order`` task takes them as assumptions and
+proves the watched sample invariants (``w_*``) and the properties. This is
+sound because the assumed invariants hold in every reachable state.
+
+The outputs of the carrier and code stages, the NCO state, the chip fetch
+and the epoch remainder are cut points with free values. The properties read
+only the accumulate, stop, channel and sample fields of the op. These come
+from the channel table's decisions on the sweep sample, the channel phase and
+the start and stop times, which never read the cut values. Dumps, mixer
+values and loop updates therefore cannot change the result, and the proof
+holds for runs with any dumps and loop updates.
+
+A cover run outside CI, with the inputs steered, reached the accumulate of
+the watched sample 130 cycles after reset and the STOPPED op after it at 154
+cycles. In it channel 1 is started with a lead of 8, sample T and the four
+before it are lost, and the window opens on the next kept sample. Two
+one-line faults in copies of the RTL (a stopping channel that ignores C, and
+an input FIFO that also keeps the sample it passes straight to the sweep)
+make the ``lemmas`` task fail.
 
 The first run of this harness found that a timed start with a lead near
-2^31 could begin on a sample that was still in the input FIFO, because such a
-sample lies more than 2^31 behind T and its signed difference from T is
-positive. The specification now refuses leads above 2^31 - 8.
+2^31 could begin on a sample that was still in the input FIFO, because such
+a sample lies more than 2^31 behind T and its signed difference from T is
+positive. Its invariants then showed that a sample can reach a channel up to
+120 numbers behind C once samples are lost, so the specification refuses
+leads above 2^31 - 128. The harness keeps leads below 2^30 and does not
+reach that limit, which the directed tests check.
+
+The induction also found that a channel stopped on any sweep without a
+sample, even when a sample below C had arrived after that sweep started and
+still waited in the input FIFO, so that sample was never processed. An empty
+sweep now carries the sample count of its first cycle and stops the channel
+only when that count is at or after C.
 
 Records and outcomes
 ====================
@@ -196,6 +250,7 @@ Simulation
 ==========
 
 ``bba_trk_formal_sva`` holds the properties for every channel of the
-build, with the wait bound B of its channel count. The sample check keeps a window of 64 sample numbers per channel in
-place of the free choice of the proof, and the record check keeps the two
-entries that each channel can have on their way.
+build, with the wait bound B of its channel count. The sample check keeps a
+window of 256 sample numbers per channel in place of the free choice of the
+proof, wide enough for samples 120 numbers behind the count, and the record
+check keeps the two entries that each channel can have on their way.

@@ -4,6 +4,7 @@
 
 module bba_trk_formal_samples
   import bba_trk_pkg::*;
+  import bba_trk_formal_samples_pkg::*;
 #(
     parameter int unsigned ChannelCount = 3
 ) (
@@ -32,6 +33,8 @@ module bba_trk_formal_samples
     input logic [    ChannelWidth-1:0] watch_channel_i,
     input logic [SampleCountWidth-1:0] watch_sample_i
 );
+
+  localparam int unsigned SignBit = SampleCountWidth - 1;
 
   // ===========================================================================
   // Reset in the first cycle
@@ -112,7 +115,7 @@ module bba_trk_formal_samples
   a_start_lead :
   assume property (@(posedge clk_i)
       !command_i.valid || command_i.kind != CmdStart ||
-      (lead >= SampleCountWidth'(MinLead) && lead[SampleCountWidth-1-:2] == 2'b00));
+      (lead >= MinLead && lead[SignBit-:2] == 2'b00));
 
   a_stop_time :
   assume property (@(posedge clk_i)
@@ -166,43 +169,53 @@ module bba_trk_formal_samples
   // ===========================================================================
   // Run window of the watched channel
   // ===========================================================================
-  // The window opens with the arrival of sample T and closes with the stop
-  // command, so no comparison of sample numbers is needed.
+  // The window opens with the first kept sample whose number n has n - T >= 0
+  // and closes with the stop command. Both compare numbers as the channel
+  // does, so they agree with it however many samples are lost before T.
   logic                        command_here;
   logic                        start_here;
   logic                        stop_here;
-  logic                        start_arrives;
+  logic                        kept;
+  logic                        opening;
   logic                        run_q;
   logic                        opened_q;
   logic                        closed_q;
   logic [SampleCountWidth-1:0] start_time_q;
-  logic                        opened;
+  logic [SampleCountWidth-1:0] open_number_q;
+  logic [SampleCountWidth-1:0] stop_count_q;
+  logic [SampleCountWidth-1:0] start_distance;
 
   assign command_here = command_i.valid && command_i.channel == watch_channel;
-  assign start_here    = command_here && command_i.kind == CmdStart &&
+  assign start_here = command_here && command_i.kind == CmdStart &&
       state[watch_channel] == ChanIdle;
-  assign stop_here     = command_here && command_i.kind == CmdStop &&
+  assign stop_here = command_here && command_i.kind == CmdStop &&
       (state[watch_channel] == ChanPending || state[watch_channel] == ChanRunning);
-  assign start_arrives = run_q && sample_valid_i && $signed(count - start_time_q) >= 0;
-  assign opened = opened_q || start_arrives;
+  assign kept = sample_valid_i && !lost;
+  assign start_distance = count - start_time_q;
+  assign opening = run_q && !opened_q && !closed_q && !start_here && !stop_here && kept &&
+      !start_distance[SignBit];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q        <= 1'b0;
-      opened_q     <= 1'b0;
-      closed_q     <= 1'b0;
-      start_time_q <= '0;
+      run_q         <= 1'b0;
+      opened_q      <= 1'b0;
+      closed_q      <= 1'b0;
+      start_time_q  <= '0;
+      open_number_q <= '0;
+      stop_count_q  <= '0;
     end else if (start_here) begin
       run_q        <= 1'b1;
       opened_q     <= 1'b0;
       closed_q     <= 1'b0;
       start_time_q <= command_i.time_stamp;
     end else begin
-      if (start_arrives) begin
-        opened_q <= 1'b1;
+      if (opening) begin
+        opened_q      <= 1'b1;
+        open_number_q <= count;
       end
       if (stop_here) begin
-        closed_q <= 1'b1;
+        closed_q     <= 1'b1;
+        stop_count_q <= command_i.time_stamp;
       end
     end
   end
@@ -210,40 +223,39 @@ module bba_trk_formal_samples
   // ===========================================================================
   // Watched sample
   // ===========================================================================
-  logic watch_arrives;
-  logic arrived_q;
-  logic inside_q;
-  logic expected_q;
-  logic taken_q;
+  // Each arrival of the watched number starts a new watch, so the count may
+  // wrap any number of times. A kept arrival is early (before the window),
+  // inside or late (after the stop).
+  watch_e                        watch_class;
+  watch_e                        watch_q;
+  logic                          watch_arrives;
+  logic                          expected;
+  logic                          taken_q;
+  logic   [SampleCountWidth-1:0] count_distance;
+  logic                          count_far;
 
   assign watch_arrives = sample_valid_i && count == watch_sample;
 
-  logic arrived_lost_q;
-
-  // The loss pulse comes with the arrival, and is taken with it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrived_q      <= 1'b0;
-      arrived_lost_q <= 1'b0;
-      inside_q       <= 1'b0;
-      expected_q     <= 1'b0;
+  always_comb begin
+    if (lost) begin
+      watch_class = WatchAbsent;
+    end else if (!run_q || start_here) begin
+      watch_class = WatchEarly;
+    end else if (closed_q || stop_here) begin
+      watch_class = WatchLate;
+    end else if (opened_q || opening) begin
+      watch_class = WatchInside;
     end else begin
-      arrived_q      <= watch_arrives;
-      arrived_lost_q <= lost;
-      if (start_here) begin
-        inside_q   <= 1'b0;
-        expected_q <= 1'b0;
-      end else begin
-        // A sample in the cycle of the stop is numbered C, so it is outside
-        if (watch_arrives) begin
-          inside_q <= run_q && opened && !closed_q && !stop_here;
-        end
-        if (arrived_q && inside_q && !arrived_lost_q) begin
-          expected_q <= 1'b1;
-        end
-      end
+      watch_class = WatchEarly;
     end
   end
+
+  assign expected = watch_q == WatchInside;
+
+  // Order is compared while the count lies within half its range after the
+  // watched number's arrival
+  assign count_distance = count - watch_sample - 1'b1;
+  assign count_far = count_distance[SignBit];
 
   // ===========================================================================
   // Accumulate ops of the watched channel
@@ -252,16 +264,23 @@ module bba_trk_formal_samples
   logic [SampleCountWidth-1:0] distance;
   logic                        is_watched;
   logic                        after_watched;
+  logic                        before_watched;
 
-  assign accumulate    = op.accumulate && op.channel == watch_channel;
-  assign distance      = op.info.sample - watch_sample;
-  assign is_watched    = distance == '0;
-  assign after_watched = !distance[SampleCountWidth-1] && !is_watched;
+  assign accumulate     = op.accumulate && op.channel == watch_channel;
+  assign distance       = op.info.sample - watch_sample;
+  assign is_watched     = distance == '0;
+  assign after_watched  = !distance[SignBit] && !is_watched;
+  assign before_watched = distance[SignBit];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      watch_q <= WatchAbsent;
+      taken_q <= 1'b0;
+    end else if (watch_arrives) begin
+      watch_q <= watch_class;
       taken_q <= 1'b0;
     end else if (start_here) begin
+      watch_q <= (watch_q == WatchAbsent) ? WatchAbsent : WatchEarly;
       taken_q <= 1'b0;
     end else if (accumulate && is_watched) begin
       taken_q <= 1'b1;
@@ -273,7 +292,7 @@ module bba_trk_formal_samples
   // ===========================================================================
   // Only a kept sample of the window, and that once
   a_taken_expected :
-  assert property (@(posedge clk_i) !rst_ni || !accumulate || !is_watched || expected_q);
+  assert property (@(posedge clk_i) !rst_ni || !accumulate || !is_watched || expected);
 
   a_taken_once :
   assert property (@(posedge clk_i) !rst_ni || !accumulate || !is_watched || !taken_q);
@@ -281,18 +300,96 @@ module bba_trk_formal_samples
   // In order, with no kept sample skipped
   a_no_skip :
   assert property (@(posedge clk_i)
-      !rst_ni || !accumulate || !after_watched || !expected_q || taken_q);
+      !rst_ni || !accumulate || !after_watched || !expected || taken_q);
 
   a_in_order :
   assert property (@(posedge clk_i)
-      !rst_ni || !accumulate || !distance[SampleCountWidth-1] || !taken_q);
+      !rst_ni || !accumulate || !before_watched || !taken_q || count_far);
 
   // Nothing kept is left behind at the stop
   a_none_left :
   assert property (@(posedge clk_i)
-      !rst_ni || !(op.stop && op.channel == watch_channel) || !expected_q || taken_q);
+      !rst_ni || !(op.stop && op.channel == watch_channel) || !expected || taken_q);
 
   c_watched_taken :
-  cover property (@(posedge clk_i) rst_ni && accumulate && is_watched && taken_q == 1'b0);
+  cover property (@(posedge clk_i) rst_ni && accumulate && is_watched && !taken_q);
+
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+  bba_trk_formal_samples_helpers #(
+      .ChannelCount(ChannelCount)
+  ) u_helpers (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .watch_channel_i(watch_channel),
+      .watch_sample_i(watch_sample),
+      .sample_valid_i(sample_valid_i),
+      .fifo_push_i(u_ingress.u_input_fifo.push_accept),
+      .lost_i(lost),
+      .opening_i(opening),
+      .stop_here_i(stop_here),
+      .watch_arrives_i(watch_arrives),
+      .count_i(count),
+      .sweep_i(sweep),
+      .fifo_count_i(u_ingress.u_input_fifo.count_q),
+      .fifo_read_i(u_ingress.u_input_fifo.read_ptr_q),
+      .fifo_write_i(u_ingress.u_input_fifo.write_ptr_q),
+      .fifo_entries_i({
+        u_ingress.u_input_fifo.entry_q[3],
+        u_ingress.u_input_fifo.entry_q[2],
+        u_ingress.u_input_fifo.entry_q[1],
+        u_ingress.u_input_fifo.entry_q[0]
+      }),
+      .phase_i(u_channel.u_table.phase_q),
+      .start_times_i(u_channel.u_table.start_time_q),
+      .stop_times_i(u_channel.u_table.stop_time_q),
+      .process_i({
+        u_channel.u_dump.accumulate_s7,
+        u_channel.u_dump.process_s6,
+        u_channel.u_dump.process_s5,
+        u_channel.u_dump.process_s4,
+        u_channel.u_dump.process_s3,
+        u_channel.u_dump.process_s2,
+        u_channel.u_table.process_s1
+      }),
+      .stop_i({
+        u_channel.u_dump.stop_s7,
+        u_channel.u_dump.stop_s6,
+        u_channel.u_dump.stop_s5,
+        u_channel.u_dump.stop_s4,
+        u_channel.u_dump.stop_s3,
+        u_channel.u_dump.stop_s2,
+        u_channel.u_table.stop_s1
+      }),
+      .channel_i({
+        u_channel.u_dump.op_s7.channel,
+        u_channel.u_dump.ctrl_s6.channel,
+        u_channel.u_dump.ctrl_s5.channel,
+        u_channel.u_dump.ctrl_s4.channel,
+        u_channel.u_dump.ctrl_s3.channel,
+        u_channel.u_dump.ctrl_s2.channel,
+        u_channel.u_table.ctrl_s1.channel
+      }),
+      .number_i({
+        u_channel.u_dump.op_s7.info.sample,
+        u_channel.u_dump.ctrl_s6.number,
+        u_channel.u_dump.ctrl_s5.number,
+        u_channel.u_dump.ctrl_s4.number,
+        u_channel.u_dump.ctrl_s3.number,
+        u_channel.u_dump.ctrl_s2.number,
+        u_channel.u_table.ctrl_s1.number
+      }),
+      .stop_out_i(stop_out_q[watch_channel]),
+      .run_i(run_q),
+      .opened_i(opened_q),
+      .closed_i(closed_q),
+      .start_time_i(start_time_q),
+      .open_number_i(open_number_q),
+      .stop_count_i(stop_count_q),
+      .watch_i(watch_q),
+      .taken_i(taken_q),
+      .count_far_i(count_far)
+  );
 
 endmodule

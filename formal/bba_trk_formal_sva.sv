@@ -30,7 +30,10 @@ module bba_trk_formal_sva
     input logic                                error_i
 );
 
-  localparam int unsigned WindowSamples = 64;
+  // Kept samples can trail the count by up to 120 numbers while many are lost.
+  // The window looks back half its size, so 256 keeps a newer expected sample
+  // from aliasing onto an older index.
+  localparam int unsigned WindowSamples = 256;
   localparam int unsigned WindowWidth = $clog2(WindowSamples);
   localparam int unsigned UpdateLatency = int'(StepWrite) + 2;
   localparam int unsigned RecordWait = DumpBeats + 1;

@@ -18,7 +18,8 @@ formal-trk: formal-trk-samples formal-trk-records formal-trk-outcome formal-trk-
 formal-trk-ci: formal-trk
 
 formal-trk-samples:
-	$(call TRK_FORMAL_RUN,trk_samples.sby,bmc)
+	$(call TRK_FORMAL_RUN,trk_samples.sby,lemmas)
+	$(call TRK_FORMAL_RUN,trk_samples.sby,order)
 
 formal-trk-records:
 	$(call TRK_FORMAL_RUN,trk_records.sby,order)
