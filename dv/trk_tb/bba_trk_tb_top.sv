@@ -93,8 +93,11 @@ module bba_trk_tb_top #(
 
   logic                   irq;
 
+  // BBA_NETLIST runs the synthesized netlist, which has no parameters
   bba_trk_top #(
+`ifndef BBA_NETLIST
       .ChannelCount(ChannelCount)
+`endif
   ) i_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -303,7 +306,10 @@ module bba_trk_tb_top #(
       sink_ready_position <= (sink_ready_position + 1 >= sink_ready_length) ?
                              0 : sink_ready_position + 1;
     end
-    if (tvalid === 1'b1 && tready) begin
+    // A random start state can show a beat at the first edge, before the
+    // asynchronous reset has reached the record FIFO, so beats in reset are
+    // not taken
+    if (!in_reset && tvalid === 1'b1 && tready) begin
       $fwrite(sink_handle, "%h %b %0d\n", tdata, tlast, cycle);
       $fflush(sink_handle);
       sink_count <= sink_count + 1;
