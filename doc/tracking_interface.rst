@@ -374,7 +374,8 @@ every sample numbered below C, but none at or after C. Samples below C that
 are still in the input FIFO are therefore processed. The channel writes its
 STOPPED entry in its cycle of the first sweep that either carries a sample
 whose number n satisfies n - C >= 0, or carries no sample and starts with a
-sample count S that satisfies S - C >= 0. An empty sweep with S below C can
+sample count S that satisfies S - C >= 0, where S is ``SAMPLE_COUNT`` in the
+first cycle of the sweep. An empty sweep with S below C can
 be followed by samples below C, which the channel must still process. Every
 dump before that entry still yields its record. The partial integration is dropped. A
 stop clears a pending aiding commit. The STOPPED record carries C as
