@@ -27,8 +27,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import draw_mutants  # noqa: E402
 
 ROOT = draw_mutants.ROOT
-# Every top-level entry but the build products and the history, so that the
-# Makefile finds each of its includes in the copy
+# Every top-level entry but the build products (build and any build_<name>)
+# and the history, so that the Makefile finds each of its includes in the copy
 LEFT_OUT = ("build", ".git")
 WAIVERS_MAX = 2
 ROWS_MIN = 30
@@ -54,7 +54,7 @@ def make_copy(row, number: int, work: pathlib.Path) -> pathlib.Path:
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc", ".pytest_cache", "build")
     for source in sorted(ROOT.iterdir()):
         name = source.name
-        if name in LEFT_OUT:
+        if name in LEFT_OUT or name.startswith("build_"):
             continue
         if source.is_dir():
             shutil.copytree(source, copy / name, ignore=ignore)
