@@ -1,5 +1,5 @@
 # =============================================================================
-# gl.mk : Poppy runs of the synthesized default netlist
+# gl.mk : Poppy runs of the synthesized netlists
 # =============================================================================
 
 # =============================================================================
@@ -12,6 +12,12 @@ GL_SEED         ?= $(SEED)
 GL_THREADS      ?= 2
 GL_RESET_TB     ?= dv/gl/bba_gl_reset_tb.sv
 
+# Tracking bank
+GL_TRK_NETLIST  := $(SYNTH_DIR)/trk/netlist.v
+GL_TRK_THREADS  ?= 4
+GL_TRK_TB_F     ?= dv/gl/trk_gl_tb.f
+GL_TRK_MODELS_F ?= dv/gl/trk_models.f
+GL_TRK_RESET_TB ?= dv/gl/bba_trk_gl_reset_tb.sv
 
 # Kit cell models, whose timing checks and delays -nospecify turns off
 GL_CELLS         = $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(GL_CELL_DIR)/empty.v
@@ -19,9 +25,9 @@ GL_CELLS         = $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(GL_CELL_DIR)/emp
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: gl gl-test gl-reset
+.PHONY: gl gl-test gl-reset gl-trk-test gl-trk-reset
 
-gl: gl-test gl-reset
+gl: gl-test gl-reset gl-trk-test gl-trk-reset
 
 # $(call gl_filelist,RUN,TESTBENCH)
 # Netlist, cell models, macro models and the testbench, in RUN/files.f
@@ -59,3 +65,58 @@ gl-reset: $(GL_NETLIST)
 	if [ $$status -ne 0 ]; then tail -n 20 $(GL_DIR)/reset/sim.log; exit 1; fi; \
 	grep -q '^gl-reset: PASS' $(GL_DIR)/reset/sim.log || \
 	  { echo "gl-reset: no PASS line, see $(GL_DIR)/reset/sim.log"; exit 1; }
+
+# =============================================================================
+# Tracking bank
+# =============================================================================
+# $(call gl_trk_filelist,RUN,FILES)
+# Netlist, cell models and FILES, in RUN/files.f. FILES names the macro
+# models, and the harness without the checker binds of the RTL file list.
+gl_trk_filelist = @test -f $(GL_CELL_DIR)/empty.v || \
+  { echo "gl: no ASAP7 cell models in '$(GL_CELL_DIR)' (set FLOW_HOME)"; exit 1; }; \
+  rm -rf $(GL_DIR)/$(1) && mkdir -p $(GL_DIR)/$(1) && \
+  printf '%s\n' $(GL_TRK_NETLIST) $(GL_CELLS) $(2) > $(GL_DIR)/$(1)/files.f
+
+# Two channels with closed loops, stops and register reads, every record
+# and read checked against the model. With the cocotb plug-in loaded, the
+# event-driven run managed 5 to 8 cycles a second on this netlist, so the
+# test runs the simulator's Verilator-compatible build (about 35), with every
+# flop and memory word drawn at random instead of starting at X. The reset
+# run below covers the start from X. Four threads ran slower than one.
+GL_TRK_BUILD     = $(GL_DIR)/trk_test/build
+GL_TRK_VL_FLAGS ?= --vpi --public-flat-rw --timing --assert -Wno-fatal \
+  --x-initial unique --x-assign unique --timescale $(SIM_TIMESCALE) --threads 1
+
+gl-trk-test: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
+gl-trk-test: $(GL_TRK_NETLIST)
+	$(call gl_trk_filelist,trk_test,'-f $(GL_TRK_TB_F)')
+	@echo "gl-trk-test: build log in $(GL_TRK_BUILD).log, run log in $(GL_DIR)/trk_test/sim.log"
+	@start=$$(date +%s); \
+	$(SIM_POPPY) verilate -cc --exe -Mdir $(GL_TRK_BUILD) --top-module bba_trk_tb_top \
+	  --prefix Vtop -o Vtop $(GL_TRK_VL_FLAGS) -j $(GL_TRK_THREADS) -DBBA_NETLIST \
+	  -LDFLAGS "-Wl,-rpath,$(SIM_COCOTB_LIBS) -L$(SIM_COCOTB_LIBS) -lcocotbvpi_verilator" \
+	  -f $(GL_DIR)/trk_test/files.f $(SIM_VERILATOR_MAIN) > $(GL_TRK_BUILD).log 2>&1 && \
+	$(MAKE) -s -C $(GL_TRK_BUILD) -f Vtop.mk >> $(GL_TRK_BUILD).log 2>&1 || \
+	  { echo "gl-trk-test: build failed, see $(GL_TRK_BUILD).log"; exit 1; }; \
+	echo "gl-trk-test: built in $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	{ $(call sim_env,$(GL_DIR)/trk_test,test_trk_gl,bba_trk_tb_top,,$(GL_SEED)) \
+	  $(GL_TRK_BUILD)/Vtop +verilator+seed+$(GL_SEED) +verilator+rand+reset+2 \
+	    +bba_input_file=$(GL_DIR)/trk_test/input_samples.txt \
+	    > $(GL_DIR)/trk_test/sim.log 2>&1; echo $$? > $(GL_DIR)/trk_test/sim.rc; }; \
+	echo "gl-trk-test: $$(( $$(date +%s) - start )) s"; \
+	grep -h 'gl-trk-test:' $(GL_DIR)/trk_test/sim.log | sed 's/.*gl-trk-test:/gl-trk-test:/'
+	@$(SIM_PYTHON) -c "$$SIM_VERDICT" $(GL_DIR)/trk_test
+
+# Self-checking reset run, twice from reset with register reads. It must
+# exit 0 and print its PASS line.
+gl-trk-reset: $(GL_TRK_NETLIST)
+	$(call gl_trk_filelist,trk_reset,'-f $(GL_TRK_MODELS_F)' $(GL_TRK_RESET_TB))
+	@echo "gl-trk-reset: log in $(GL_DIR)/trk_reset/sim.log"
+	@start=$$(date +%s); \
+	$(SIM_POPPY) sim -f $(GL_DIR)/trk_reset/files.f --top bba_trk_gl_reset_tb --seed $(GL_SEED) \
+	  --threads $(GL_TRK_THREADS) --timescale $(SIM_TIMESCALE) -nospecify \
+	  > $(GL_DIR)/trk_reset/sim.log 2>&1; status=$$?; \
+	echo "gl-trk-reset: $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(GL_DIR)/trk_reset/sim.log; exit 1; fi; \
+	grep '^gl-trk-reset: PASS' $(GL_DIR)/trk_reset/sim.log || \
+	  { echo "gl-trk-reset: no PASS line, see $(GL_DIR)/trk_reset/sim.log"; exit 1; }
