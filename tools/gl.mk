@@ -10,14 +10,14 @@ GL_NETLIST      := $(SYNTH_DIR)/default/netlist.v
 GL_CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_SEED         ?= $(SEED)
 GL_THREADS      ?= 2
-GL_RESET_TB     ?= dv/gl/bba_gl_reset_tb.sv
+GL_RESET_TB     ?= dv/gl/bba_gl_reset_bench.sv dv/gl/bba_gl_reset_tb.sv
 
 # Tracking bank
 GL_TRK_NETLIST  := $(SYNTH_DIR)/trk/netlist.v
 GL_TRK_THREADS  ?= 4
 GL_TRK_TB_F     ?= dv/gl/trk_gl_tb.f
 GL_TRK_MODELS_F ?= dv/gl/trk_models.f
-GL_TRK_RESET_TB ?= dv/gl/bba_trk_gl_reset_tb.sv
+GL_TRK_RESET_TB ?= dv/gl/bba_gl_reset_bench.sv dv/gl/bba_trk_gl_reset_tb.sv
 
 # Kit cell models, whose timing checks and delays -nospecify turns off
 GL_CELLS         = $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(GL_CELL_DIR)/empty.v
