@@ -42,7 +42,9 @@ Part                                 Function
 Bound checkers in ``rtl/*/*_sim.f``  concurrent assertions on handshakes,
                                      FIFOs, buffer ownership and job order
 ``dv/gl/bba_gl_reset_tb.sv``         reset check of the synthesized netlist
-                                     from an unknown start state
+                                     from an unknown start state, on the
+                                     monitor and APB tasks of
+                                     ``dv/gl/bba_gl_reset_bench.sv``
 ==================================== ==========================================
 
 The harness asserts the port rules in every run. A beat held with TVALID high
