@@ -70,11 +70,9 @@ async def jitter_in_lock(dut):
 
     carrier_errors, code_errors, phase_locks = [], [], 0
     for index, channel in enumerate(scene.channels):
-        records = seen.get(index, [])
-        if not bench.board.expect(len(records) >= dumps,
-                                  f"channel {index}: {len(records)} dumps, {dumps} expected"):
+        records = ts.first_dumps(bench, seen, index, dumps)
+        if records is None:
             continue
-        records = records[:dumps]
         stages = [fields["stage"] for fields in records]
         bench.board.expect(all(stages), f"channel {index}: lock stage not held, stages {stages}")
         bench.board.expect(not any(fields["signal_lost"] for fields in records),
@@ -132,11 +130,9 @@ async def measurements_in_lock(dut):
 
     worst_carrier = worst_code = 0.0
     for index, channel in enumerate(scene.channels):
-        records = seen.get(index, [])
-        if not bench.board.expect(len(records) >= dumps,
-                                  f"channel {index}: {len(records)} dumps, {dumps} expected"):
+        records = ts.first_dumps(bench, seen, index, dumps)
+        if records is None:
             continue
-        records = records[:dumps]
         bench.board.expect(all(fields["stage"] and fields["phase_lock"] for fields in records),
                            f"channel {index}: not in the lock stage with phase lock on every record")
         carrier = ts.carrier_error(channel, records)

@@ -64,11 +64,9 @@ async def pull_in_at_40_dbhz(dut):
 
     remainders = []
     for index, channel in enumerate(scene.channels):
-        records = seen.get(index, [])
-        if not bench.board.expect(len(records) >= dumps,
-                                  f"channel {index}: {len(records)} dumps, {dumps} expected"):
+        records = ts.first_dumps(bench, seen, index, dumps)
+        if records is None:
             continue
-        records = records[:dumps]
         predicted = [ts.lower_fields(record) for record in alone[index]]
 
         # the model alone meets the target on this scene

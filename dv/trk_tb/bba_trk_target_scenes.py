@@ -251,6 +251,15 @@ def seen_dumps(bench: TrkBench) -> dict:
     return dumps
 
 
+def first_dumps(bench: TrkBench, seen: dict, index: int, dumps: int) -> Optional[list]:
+    """The first dumps of a channel, or None after a failed expectation when fewer came."""
+    records = seen.get(index, [])
+    if not bench.board.expect(len(records) >= dumps,
+                              f"channel {index}: {len(records)} dumps, {dumps} expected"):
+        return None
+    return records[:dumps]
+
+
 # =============================================================================
 # Model run alone
 # =============================================================================
