@@ -18,8 +18,8 @@ with its own top, registers, specification and tests.
   with its own carrier and code NCOs, early, prompt and late correlators and
   an FLL-assisted PLL and a DLL closed in hardware, with vector-tracking
   aiding and open-loop measurement. Its ID register reports version 0x01. It
-  is built, tested bit-exact against its model and synthesized, and its
-  layout is not done yet (see the known issues).
+  is built, tested bit-exact against its model, and placed and routed on
+  ASAP7 at 392.832 MHz with its routed netlist proved equal to the RTL.
 
 # Acquisition engine
 
@@ -160,12 +160,13 @@ the test plan in `doc/tracking_verification.rst` and the C register header is
 ## Tracking measured results
 
 Each figure names the target that measured it. The loop targets are those of
-the tracking plan. Their long runs are made on the bit-exact model, and the
-RTL's records equal the model's bit for bit in every top-level test.
+the tracking plan. Their long runs are made on the bit-exact model and
+repeated on the RTL at a reduced length, and the RTL's records equal the
+model's bit for bit in every top-level test.
 
 | Figure | Target | Result |
 |---|---|---|
-| records against the fixed-point model | `make test-trk-<module>` (`make test`) | bit-exact in every record of the ten top-level modules and of the five-channel build |
+| records against the fixed-point model | `make test-trk-<module>` (`make test`) | bit-exact in every record of the thirteen top-level modules and of the five-channel build |
 | 24 channels dumping on one sample at a code word of 2^30, APB load of another slot | `make test-trk-many` | bit-exact, no lost sample, code store access waited at most 29 cycles (bound 128) |
 | noiseless pull-in from 0.2/T at 45 degrees | `make test-trk-track` | lock stage from dump 142 (data) and 143 (pilot), held to the end |
 | loop update, pop to update in effect (limit 512 cycles, one per 64) | `make test-trk-unit-loop` | 42 cycles, an entry waits at most 51 cycles |
@@ -176,10 +177,19 @@ RTL's records equal the model's bit for bit in every top-level test.
 | 5 Hz PLL through a 4 g step at 40 dB-Hz with aiding every 20 ms | `make model-targets` | lock stage held, largest phase excursion 0.041 cycle in 6 runs; every unaided run lost the stage |
 | vector mode: NCO words equal to the aiding, discriminators bit-exact | `make model-targets` | 0 mismatches in 2,000 dumps |
 | measurements on a noiseless signal in lock (0.01 chip, 0.02 cycle) | `make model-targets` | code 0.00793 chip, carrier 0.00384 cycle, 6 seeds |
+| jitter on the RTL, 8 channels in lock at 40 dB-Hz, T = 1 ms, 24 dumps | `make test-heavy-trk-loops` | bit-exact, lock stage held, PLL 0.00294 cycle and DLL 0.00239 chip against 0.00327 and 0.00312 from theory over the same dumps after handover |
+| measurements on the RTL, 4 noiseless channels in lock, 10 dumps (0.01 chip, 0.02 cycle) | `make test-heavy-trk-loops` | bit-exact, code 0.00006 chip, carrier 0.00023 cycle |
+| FLL pull-in on the RTL from 0.2/T at 40 dB-Hz, 8 channels, 40 dumps | `make test-heavy-trk-pull` | bit-exact with the model, whose run alone on the same samples reached the lock stage with phase lock at dumps 138 to 240 in every channel |
+| 4 g step on the RTL with and without aiding, 60 dumps, and vector mode | `make test-heavy-trk-aiding` | bit-exact, aided channel held within 0.036 cycle, unaided channel passed a quarter cycle 54 dumps after the step, 0 vector-mode mismatches in 61 dumps |
 | RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-trk` (`make coverage`) | 99.3% of lines, 99.1% of branches, 47 of 47 cover points |
 | deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-trk` (`make mutants`) | 30 rows: 25 killed, 4 proved equivalent, 1 waived with its reason; 2 drawn rows that did not build were replaced |
-| formal properties at three channels | `make formal-trk` | one outcome per record proved, sample order bounded to 40 cycles, record order to 20 cycles, update latency not proved (`doc/tracking_formal.rst`) |
-| synthesis | `make synth-trk` | 188,236 cells, 45,016 flops, 16 macros, worst slack +342.4 ps at 2,546 ps |
+| formal properties at three channels | `make formal-trk` | sample order, record order, one outcome per record, update latency and queue wait all proved unbounded (`doc/tracking_formal.rst`) |
+| synthesis | `make synth-trk` | 188,484 cells, 45,016 flops, 16 macros, worst slack +272.2 ps at 2,546 ps |
+| cells per unit, from a run that keeps the unit borders (187,391 cells) | `make synth-trk` | channel 86,629, control 48,245, loop 23,326, correlator 16,229, record 5,835, code store 1,237, ingress 861, top 5,029 |
+| layout at 2,546 ps, WC and BC | `make pnr-trk` | 222,063 standard cells and 16 macros, die 73,914 um^2, utilization 53.3%, setup slack +146.8 / +565.5 ps, hold slack +53.9 / +12.8 ps, 0 router DRC violations, 0 of 216,427 nets unrouted |
+| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (188,484 and 213,354 cells, 114 and 140 s) |
+| gate-level test, synthesized netlist from a random start state | `make gl-trk-test` | two channels with closed loops, 3 dumps each, stops and 78 register reads, every record and read bit-exact with the model |
+| gate-level reset, synthesized netlist from an unknown state | `make gl-trk-reset` | the control outputs known on every cycle and low in reset, ID read in the first cycle after each of two resets |
 
 # Building, testing and known issues
 
@@ -214,9 +224,9 @@ It runs these targets:
 |---|---|
 | `lint` | Verilator `-Wall` and slang on both acquisition builds and the tracking bank, every waiver in `rtl/lint/` with its reason |
 | `elab` | the synthesis tool's elaboration checks on the three builds, refusing latches, loops, undriven and multiply driven nets |
-| `test` | the models' own checks with the tracking loop targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds and ten tracking test modules (one also on a five-channel build), every run from a random initial state with assertions on |
+| `test` | the models' own checks with the tracking loop targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds and thirteen tracking test modules (one also on a five-channel build), every run from a random initial state with assertions on |
 | `coverage` | the top-level modules of both blocks and the correlator unit testbench under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt` and `dv/coverage/trk_exclusions.txt`) |
-| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), and the tracking proofs that finish (`doc/tracking_formal.rst`) |
+| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), and the five tracking proofs (`doc/tracking_formal.rst`) |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.csv` and `dv/mutants/trk_mutants.csv`, 30 of each block, each on its own copy against its test |
 
 The testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
@@ -228,13 +238,12 @@ Targets outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour |
+| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour, and the tracking loop repeats on the RTL at 24, 40 and 60 dumps (`test-heavy-trk`, about 40 minutes each) |
 | `make synth` | synthesis of both acquisition builds and the tracking bank (`synth-trk`) for ASAP7 at the slow corner, about 5 minutes |
 | `make model-targets` | the tracking loop and measurement targets at full size on the bit-exact model, about 10 minutes on 8 cores |
-| `make formal-trk-latency` | the tracking update-latency proof, which does not finish (known issues) |
-| `make pnr` | layout of both builds under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes each |
-| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute each (`make eq-synth` for the synthesized netlists) |
-| `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`) |
+| `make pnr` | layout of both acquisition builds and the tracking bank (`pnr-trk`) under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes for each acquisition build and 7 to 17 for the tracking bank |
+| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute for each acquisition build and 2 to 3 for the tracking bank (`make eq-synth` for the synthesized netlists) |
+| `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`); the synthesized tracking netlist: a two-channel test from a random start state (`gl-trk-test`, about 17 minutes) and its reset run from an unknown state (`gl-trk-reset`) |
 | `make test-top-<module>`, `make test-stripped-<module>`, `make test-trk-<module>` | one top-level test module |
 
 ## Known issues
@@ -259,21 +268,21 @@ Acquisition engine:
 
 Tracking channel bank:
 
-- Layout (`make pnr`), the equivalence of its netlists (`make eq`) and the
-  gate-level runs (`make gl`) are not built for the tracking bank yet. It is
-  synthesized only.
-- The update-latency proof (`make formal-trk-latency`) does not finish within
-  its 300 s and is left out of CI. The update deadline is argued in
-  `doc/tracking_formal.rst` from the loop processor's service time, and an
-  assertion that the internal-error pulse never fires runs in every
-  simulation. The sample-order proof is bounded to 40 cycles and the
-  record-order proof to 20 cycles, which reach the first accumulates and the
-  STOPPED records but no dump record.
-- The loop and measurement targets (jitter, pull-in over 20 seeds, the 4 g
-  step with and without aiding, vector mode and the measurement accuracy) are
-  measured on the bit-exact model only. The RTL repeats the pull-in of a
-  noiseless signal in `make test-trk-track`, bit-exact with the model, but
-  none of the statistical targets at reduced length.
+- The gate-level test of the tracking netlist (`make gl-trk-test`) runs in
+  the simulator's Verilator-compatible build from a random start state,
+  because the event-driven run from X managed only 5 to 8 cycles a second
+  with the testbench attached. The start from X is covered by the reset run
+  alone. No gate-level run has timing, and the equivalence proofs run with
+  the control rule off, as for the acquisition engine.
+- The proofs run at three channels. The queue wait bound is scaled to 24
+  channels by the arithmetic of `doc/tracking_formal.rst`, and the
+  simulations check it at the build's channel count.
+- The statistical loop targets are met on the bit-exact model over their
+  stated lengths. The RTL repeats them at a reduced length: CI runs a few
+  dumps of each, and the lengths that reach the pull-in and the unaided slip
+  run only under `make test-heavy-trk`. The RTL's 40 dumps of pull-in equal
+  the model's first 40, and the lock stage with phase lock (from dump 138 to
+  240) is reached by the model alone on the same samples.
 - Timestamps across the wrap of the sample counter are checked on the model
   only, because the counter counts samples and the block would need 2^32 of
   them.
