@@ -90,8 +90,10 @@ lost         an input overflow that loses a start sample, an aiding sample and
              an update's effective sample, then normal records
 corners      code wrap, secondary transitions, epoch counter near its wrap,
              STOPPED records, a late aiding commit, stops placed after the
-             start sample is taken but before it is processed, and an input
-             of zeros (DLL denominator of 0)
+             start sample is taken but before it is processed, an input
+             of zeros (DLL denominator of 0), stops during an empty sweep,
+             the largest lead behind lost samples and a loss in the first
+             cycle of a sweep
 stream       the record FIFO full with TREADY low, drops counted, channels
              undisturbed, and backpressure patterns
 reset        reset alone in mid-traffic and with a full input FIFO and a
@@ -107,6 +109,10 @@ aiding       a 5 Hz PLL through a 4 g step at 40 dB-Hz and T = 1 ms with and
              without aiding commits every 20 ms, and a vector-mode channel
              against the open-loop NCO prediction and a replay of the update
 ============ =================================================================
+
+The synthesized netlist runs ``test_trk_gl``, two channels with closed loops,
+stops and register reads, in ``make gl-trk-test``, and a reset testbench in
+``make gl-trk-reset``.
 
 The loop processor's unit test (``make test-trk-unit-loop``) drives random
 and directed dump entries, STOPPED entries, profile changes during updates,
