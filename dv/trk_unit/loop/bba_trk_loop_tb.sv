@@ -117,19 +117,7 @@ module bba_trk_loop_tb
     logic [PhaseWidth-1:0]               phase;
     logic [CycleWidth-1:0]               cycles;
     logic [WordWidth-1:0]                frac;
-    logic [NWidth-1:0]                   n;
-    logic [ProfileWidth-1:0]             pull_profile;
-    logic [ProfileWidth-1:0]             lock_profile;
-    logic                                auto_stage;
-    logic                                force_stage;
-    logic                                carrier_open;
-    logic                                code_open;
-    logic [FilterShiftWidth-1:0]         filter_shift;
-    logic [7:0]                          phase_fraction;
-    logic [LockCountWidth-1:0]           promote;
-    logic [LockCountWidth-1:0]           demote;
-    logic [15:0]                         freq_level;
-    logic [LockWidth-1:0]                signal_level;
+    run_cfg_t                            run;
   } entry_word_t;
 
   if ($bits(entry_word_t) != EntryWordWidth) begin : g_entry_width
@@ -140,38 +128,26 @@ module bba_trk_loop_tb
   assign entry = entry_word_i;
 
   always_comb begin
-    corr_loop_entry.kind                    = entry_kind_e'(entry.kind);
-    corr_loop_entry.channel                 = entry.channel;
-    corr_loop_entry.sums[SumEarly].i        = entry.ie;
-    corr_loop_entry.sums[SumEarly].q        = entry.qe;
-    corr_loop_entry.sums[SumPrompt].i       = entry.ip;
-    corr_loop_entry.sums[SumPrompt].q       = entry.qp;
-    corr_loop_entry.sums[SumLate].i         = entry.il;
-    corr_loop_entry.sums[SumLate].q         = entry.ql;
-    corr_loop_entry.saturated               = entry.saturated;
-    corr_loop_entry.info.generation         = entry.generation;
-    corr_loop_entry.info.first              = entry.first;
-    corr_loop_entry.info.pilot              = entry.pilot;
-    corr_loop_entry.info.sample_lost        = entry.sample_lost;
-    corr_loop_entry.info.sample             = entry.sample;
-    corr_loop_entry.info.epoch              = entry.epoch;
-    corr_loop_entry.info.sec_index          = entry.sec_index;
-    corr_loop_entry.info.phase              = entry.phase;
-    corr_loop_entry.info.cycles             = entry.cycles;
-    corr_loop_entry.info.frac               = entry.frac;
-    corr_loop_entry.info.run.n              = entry.n;
-    corr_loop_entry.info.run.pull_profile   = entry.pull_profile;
-    corr_loop_entry.info.run.lock_profile   = entry.lock_profile;
-    corr_loop_entry.info.run.auto_stage     = entry.auto_stage;
-    corr_loop_entry.info.run.force_stage    = entry.force_stage;
-    corr_loop_entry.info.run.carrier_open   = entry.carrier_open;
-    corr_loop_entry.info.run.code_open      = entry.code_open;
-    corr_loop_entry.info.run.filter_shift   = entry.filter_shift;
-    corr_loop_entry.info.run.phase_fraction = entry.phase_fraction;
-    corr_loop_entry.info.run.promote        = entry.promote;
-    corr_loop_entry.info.run.demote         = entry.demote;
-    corr_loop_entry.info.run.freq_level     = entry.freq_level;
-    corr_loop_entry.info.run.signal_level   = entry.signal_level;
+    corr_loop_entry.kind              = entry_kind_e'(entry.kind);
+    corr_loop_entry.channel           = entry.channel;
+    corr_loop_entry.sums[SumEarly].i  = entry.ie;
+    corr_loop_entry.sums[SumEarly].q  = entry.qe;
+    corr_loop_entry.sums[SumPrompt].i = entry.ip;
+    corr_loop_entry.sums[SumPrompt].q = entry.qp;
+    corr_loop_entry.sums[SumLate].i   = entry.il;
+    corr_loop_entry.sums[SumLate].q   = entry.ql;
+    corr_loop_entry.saturated         = entry.saturated;
+    corr_loop_entry.info.generation   = entry.generation;
+    corr_loop_entry.info.first        = entry.first;
+    corr_loop_entry.info.pilot        = entry.pilot;
+    corr_loop_entry.info.sample_lost  = entry.sample_lost;
+    corr_loop_entry.info.sample       = entry.sample;
+    corr_loop_entry.info.epoch        = entry.epoch;
+    corr_loop_entry.info.sec_index    = entry.sec_index;
+    corr_loop_entry.info.phase        = entry.phase;
+    corr_loop_entry.info.cycles       = entry.cycles;
+    corr_loop_entry.info.frac         = entry.frac;
+    corr_loop_entry.info.run          = entry.run;
   end
 
   for (genvar profile = 0; profile < ProfileCount; profile++) begin : g_profile
