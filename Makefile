@@ -14,6 +14,9 @@ STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 TRK_RTL_F   := rtl/trk/bba_trk_rtl.f
 TRK_SIM_F   := rtl/trk/bba_trk_sim.f
 
+IM_RTL_F    := rtl/im/bba_im_rtl.f
+IM_SIM_F    := rtl/im/bba_im_sim.f
+
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -41,7 +44,7 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-default lint-stripped lint-trk
+lint: lint-default lint-stripped lint-trk lint-im
 
 lint-default:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt -f $(SIM_F) --top-module bba_top
@@ -55,6 +58,10 @@ lint-trk:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_trk.vlt -f $(TRK_SIM_F) --top-module bba_trk_top
 	slang --quiet --top bba_trk_top -f $(TRK_SIM_F) -Wextra
 
+lint-im:
+	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_im.vlt -f $(IM_SIM_F) --top-module bba_im_top
+	slang --quiet --top bba_im_top -f $(IM_SIM_F) -Wextra
+
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
@@ -64,7 +71,7 @@ SIM_BUILD_DIR := $(abspath $(BUILD))/sim
 
 .PHONY: test-unit test-top test-stripped test-heavy test-heavy-gain test-heavy-latency
 
-test: model-test test-unit test-top test-stripped test-trk
+test: model-test test-unit test-top test-stripped test-trk test-im
 
 model-test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
@@ -156,6 +163,23 @@ test-heavy-trk-%: export BBA_TRK_HEAVY := 1
 test-heavy-trk-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
 test-heavy-trk-%: $(TRK_TB_LIST)
 	$(call sim_cocotb,heavy_trk_$*,test_trk_$*,bba_trk_tb_top,$(TRK_TB_LIST),$(SEED),bba_trk_top)
+
+# -----------------------------------------------------------------------------
+# Interference-mitigation front end tests
+# -----------------------------------------------------------------------------
+IM_TB_LIST := $(BUILD)/sim/bba_im_tb.f
+IM_TESTS   := $(sort $(patsubst dv/tests/test_im_%.py,%,$(wildcard dv/tests/test_im_*.py)))
+
+.PHONY: test-im
+
+test-im: $(addprefix test-im-,$(IM_TESTS))
+
+$(IM_TB_LIST): $(IM_SIM_F) dv/im_tb/tb.f
+	@mkdir -p $(@D) && printf -- '-f $(IM_SIM_F)\n-f dv/im_tb/tb.f\n' > $@
+
+test-im-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb
+test-im-%: $(IM_TB_LIST)
+	$(call sim_cocotb,im_$*,test_im_$*,bba_im_tb_top,$(IM_TB_LIST),$(SEED),bba_im_top)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+rtl/im/blanker/bba_im_blanker.sv

@@ -1,0 +1,1 @@
+rtl/im/control/bba_im_control.sv

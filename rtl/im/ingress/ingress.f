@@ -1,0 +1,1 @@
+rtl/im/ingress/bba_im_ingress.sv

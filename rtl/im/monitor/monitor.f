@@ -1,0 +1,1 @@
+rtl/im/monitor/bba_im_monitor.sv

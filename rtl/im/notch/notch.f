@@ -1,0 +1,1 @@
+rtl/im/notch/bba_im_notch.sv

@@ -1,0 +1,1 @@
+rtl/im/requant/bba_im_requant.sv

@@ -1,0 +1,4 @@
+`verilator_config
+// =============================================================================
+// Lint waivers of the front end, each with its reason
+// =============================================================================
