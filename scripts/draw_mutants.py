@@ -22,10 +22,12 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 TRK_TABLE = ROOT / "dv" / "mutants" / "trk_mutants.csv"
+IM_TABLE = ROOT / "dv" / "mutants" / "im_mutants.csv"
 
 UNITS = ("ingress", "code", "corner", "fft", "detector", "sequencer", "common")
 TRK_UNITS = ("trk/ingress", "trk/code", "trk/channel", "trk/corr", "trk/loop", "trk/record",
              "trk/control")
+IM_UNITS = ("im/ingress", "im/blanker", "im/notch", "im/requant", "im/monitor", "im/control")
 
 COLUMNS = ("id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver",
            "result")
@@ -257,6 +259,8 @@ def default_test(unit: str, path: pathlib.Path, text: str) -> str:
     words = text.lower()
     if unit.startswith("trk/"):
         return tracking_test(unit, words)
+    if unit.startswith("im/"):
+        return front_end_test(unit, words)
     if unit == "fft":
         return "test-unit-fft"
     if name in ("bba_nc_map", "bba_detector_scan", "bba_detector_sweep", "bba_detector_report"):
@@ -298,6 +302,22 @@ def tracking_test(unit: str, words: str) -> str:
     if re.search(r"remainder|latch|run_cfg|divisor", words):
         return "test-trk-runtime"
     return "test-trk-track"
+
+
+def front_end_test(unit: str, words: str) -> str:
+    if unit == "im/ingress":
+        return "test-im-stream" if re.search(r"lost|full|fifo|count", words) else "test-im-pass"
+    if unit == "im/blanker":
+        return "test-im-blanker"
+    if unit == "im/notch":
+        return "test-im-tone"
+    if unit == "im/requant":
+        return "test-im-agc"
+    if unit == "im/monitor":
+        return "test-im-windows"
+    if re.search(r"commit|lockout|restart|bank", words):
+        return "test-im-lockout"
+    return "test-im-regs"
 
 
 # =============================================================================
@@ -355,7 +375,7 @@ def write_table(path: pathlib.Path, rows, draws) -> None:
         writer.writerow({column: row.get(column, "") for column in COLUMNS})
     path.parent.mkdir(parents=True, exist_ok=True)
     log = "".join(f"{line}\n" for line in draws)
-    block = " tracking bank" if path.name.startswith("trk_") else ""
+    block = {"trk_": " tracking bank", "im_m": " front end"}.get(path.name[:4], "")
     path.write_text(TABLE_HEADER.format(block=block) + log + buffer.getvalue())
 
 
@@ -364,12 +384,12 @@ def main() -> int:
     parser.add_argument("--seed", required=True, help="seed of this draw")
     parser.add_argument("--control", type=int, default=15, help="control lines to draw")
     parser.add_argument("--datapath", type=int, default=15, help="datapath lines to draw")
-    parser.add_argument("--block", choices=("acq", "trk"), default="acq",
-                        help="the acquisition engine or the tracking bank")
+    parser.add_argument("--block", choices=("acq", "trk", "im"), default="acq",
+                        help="the acquisition engine, the tracking bank or the front end")
     parser.add_argument("--table", type=pathlib.Path)
     arguments = parser.parse_args()
     if arguments.table is None:
-        arguments.table = TRK_TABLE if arguments.block == "trk" else TABLE
+        arguments.table = {"trk": TRK_TABLE, "im": IM_TABLE}.get(arguments.block, TABLE)
 
     rows = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in rows}
@@ -380,7 +400,8 @@ def main() -> int:
 
     pools = {"control": [], "datapath": []}
     sources = {}
-    for unit, path in rtl_files(TRK_UNITS if arguments.block == "trk" else UNITS):
+    units = {"trk": TRK_UNITS, "im": IM_UNITS}.get(arguments.block, UNITS)
+    for unit, path in rtl_files(units):
         relative = path.relative_to(ROOT).as_posix()
         lines = path.read_text().splitlines()
         sources[relative] = (unit, path, lines)

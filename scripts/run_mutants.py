@@ -81,6 +81,8 @@ def design_files(base: pathlib.Path, unit: str):
     if unit.startswith("trk/"):
         files.append(base / "rtl" / "trk" / "bba_trk_pkg.sv")
         folders += ("ingress",) if unit == "trk/channel" else ()
+    if unit.startswith("im/"):
+        files.append(base / "rtl" / "im" / "bba_im_pkg.sv")
     files += sorted((base / "rtl" / unit).glob("*_pkg.sv"))
     for folder in dict.fromkeys(folders):
         files += [path for path in sorted((base / "rtl" / folder).glob("*.sv"))
@@ -223,6 +225,7 @@ STRIPPED = ("-GSecondaryEnable=0", "-GDopplerRateEnable=0", "-GNeighborhoodEnabl
 BUILDS = {
     "acq": (("bba_top", "rtl/bba_sim.f", ()), ("bba_top", "rtl/bba_sim.f", STRIPPED)),
     "trk": (("bba_trk_top", "rtl/trk/bba_trk_sim.f", ()),),
+    "im": (("bba_im_top", "rtl/im/bba_im_sim.f", ()),),
 }
 
 
@@ -239,7 +242,7 @@ def elaboration_error(copy: pathlib.Path, block: str = "acq"):
 
 
 def block_of(row) -> str:
-    return "trk" if row["unit"].startswith("trk/") else "acq"
+    return row["unit"].split("/", 1)[0] if row["unit"].startswith(("trk/", "im/")) else "acq"
 
 
 def run_one(row, number: int, work: pathlib.Path, timeout: float):

@@ -4,6 +4,7 @@
 
 MUTANT_TABLE   ?= dv/mutants/mutants.csv
 MUTANT_TRK     ?= dv/mutants/trk_mutants.csv
+MUTANT_IM      ?= dv/mutants/im_mutants.csv
 MUTANT_SEED    ?= 1
 MUTANT_WORK    ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS    ?= $(JOBS)
@@ -11,7 +12,7 @@ MUTANT_TIMEOUT ?= 900
 MUTANT_UNITS   ?=
 MUTANT_IDS     ?=
 
-.PHONY: mutants mutants-acq mutants-trk mutants-draw mutants-draw-trk
+.PHONY: mutants mutants-acq mutants-trk mutants-im mutants-draw mutants-draw-trk mutants-draw-im
 
 mutants: mutants-acq mutants-trk
 
@@ -32,3 +33,6 @@ mutants-draw:
 
 mutants-draw-trk:
 	$(PYTHON) scripts/draw_mutants.py --block trk --table $(MUTANT_TRK) --seed $(MUTANT_SEED)
+
+mutants-draw-im:
+	$(PYTHON) scripts/draw_mutants.py --block im --table $(MUTANT_IM) --seed $(MUTANT_SEED)
