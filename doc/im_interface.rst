@@ -367,8 +367,8 @@ For each accepted sample the ingress records its 12-bit parts I and Q, the
 bank, the pending restart set, the lost count (section 3.1), the number of
 its parts at full scale (I or Q equal to -2,048 or 2,047, so 0, 1 or 2) and
 whether it ends a monitor window. A sample ends a window when the count of
-accepted samples since the previous window end, this one included, reaches
-2^W, with W the ``MON_CTRL.WINDOW`` of its bank. The count then starts again
+accepted samples since the previous window end, this one included, is at
+least 2^W, with W the ``MON_CTRL.WINDOW`` of its bank. The count then starts again
 from zero. The count is zero after reset.
 
 ``IRQ_STATUS.LOST`` is set at the end of the cycle in which a sample is
@@ -425,7 +425,8 @@ Exit decision
 
 A sample leaves the blanker 16 sweeps after its own. It is blanked when it
 was blanked at entry or marked by a later exceeding sample. A suspended
-sample is never marked, and neither is the sample that ends a suspension.
+sample is never marked. The sample that ends a suspension is not a suspended
+sample, so it can be marked.
 A pulse is a run of consecutive blanked samples, counted at its first
 sample. The first sample of each suspension carries a suspension mark.
 
@@ -497,7 +498,8 @@ before this sample, and x in AUTO otherwise. A blanked sample gives zero in
 every mode, so the requantizer input of a blanked sample is zero. An
 engagement or release takes effect from the next sample, and sets bit k of
 ``IRQ_STATUS.CHANGE`` at the end of cycle O(n) of the sample n that decided
-it. The engagement is kept and decided in ON as well, where it changes only
+it in step 8. A restart or the OFF mode clears the engagement without
+setting ``CHANGE``. The engagement is kept and decided in ON as well, where it changes only
 the status.
 
 Sizing
