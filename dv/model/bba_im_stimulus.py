@@ -1,0 +1,582 @@
+# =============================================================================
+# bba_im_stimulus.py : front end signals, arrivals and measurements
+# =============================================================================
+
+import math
+from dataclasses import dataclass, field
+from typing import Dict, Iterable, List, Optional, Sequence, Tuple
+
+import numpy as np
+
+SAMPLE_RATE_HZ = 16.368e6
+CHIP_RATE_HZ = 2.046e6
+SWEEP_CYCLES = 24
+FIFO_DEPTH = 4
+LATENCY_CYCLES = 416
+LOCKOUT_CYCLES = 576
+INPUT_MIN = -2048
+INPUT_MAX = 2047
+SAMPLES_PER_MS = 16368
+
+# DME pulse pair of the X channel
+DME_WIDTH_S = 3.5e-6
+DME_SPACING_S = 12e-6
+
+
+# =============================================================================
+# Codes
+# =============================================================================
+def random_code(length: int, seed: int) -> np.ndarray:
+    """Random code of 127 to 1,023 chips as +1 and -1."""
+    if not 127 <= length <= 1023:
+        raise ValueError("test codes have 127 to 1,023 chips")
+    rng = np.random.default_rng([0x1C0DE, length, seed])
+    return (1 - 2 * rng.integers(0, 2, size=length)).astype(np.int8)
+
+
+def level_amplitude(level_db: float, noise_sigma: float) -> float:
+    """Amplitude of a complex tone whose power is level_db above the noise power 2 sigma^2."""
+    return math.sqrt(2.0 * noise_sigma ** 2 * 10.0 ** (level_db / 10.0))
+
+
+# =============================================================================
+# Components
+# =============================================================================
+@dataclass
+class Bpsk:
+    """BPSK signal of a repeating code at a stated C/N0 and carrier offset."""
+    code: np.ndarray
+    cn0_dbhz: float = 45.0
+    offset_hz: float = 0.0
+    code_phase: float = 0.0
+    phase: float = 0.0
+    chip_rate_hz: float = CHIP_RATE_HZ
+
+    def amplitude(self, noise_sigma: float) -> float:
+        # C/N0 = A^2 fs / (2 sigma^2) for complex noise of sigma per part
+        return math.sqrt(2.0 * noise_sigma ** 2 * 10.0 ** (self.cn0_dbhz / 10.0) / SAMPLE_RATE_HZ)
+
+    def chips(self, numbers: np.ndarray) -> np.ndarray:
+        phase = self.code_phase + numbers * (self.chip_rate_hz / SAMPLE_RATE_HZ)
+        return self.code[np.floor(phase).astype(np.int64) % len(self.code)].astype(np.float64)
+
+    def carrier(self, numbers: np.ndarray) -> np.ndarray:
+        cycles = self.phase + numbers * (self.offset_hz / SAMPLE_RATE_HZ)
+        return np.exp(2j * np.pi * np.mod(cycles, 1.0))
+
+    def replica(self, numbers: np.ndarray) -> np.ndarray:
+        """Unit-amplitude code times carrier, what a correlator multiplies by."""
+        return self.chips(numbers) * self.carrier(numbers)
+
+
+@dataclass
+class Tone:
+    """CW tone level_db above the noise, at offset_hz from the carrier."""
+    level_db: float
+    offset_hz: float
+    phase: float = 0.0
+
+    def render(self, numbers: np.ndarray, noise_sigma: float) -> np.ndarray:
+        cycles = self.phase + numbers * (self.offset_hz / SAMPLE_RATE_HZ)
+        return level_amplitude(self.level_db, noise_sigma) * np.exp(2j * np.pi * np.mod(cycles, 1.0))
+
+
+@dataclass
+class PulsePairs:
+    """DME-like Gaussian pulse pairs at random times with a stated mean rate."""
+    rate_hz: float
+    peak_db: float
+    offset_hz: float = 1.0e6
+    width_s: float = DME_WIDTH_S
+    spacing_s: float = DME_SPACING_S
+    first: int = 0
+    seed: int = 0
+
+    def starts(self, count: int) -> np.ndarray:
+        """Sample numbers of the first pulse centre of every pair inside count samples."""
+        rng = np.random.default_rng([0xD3E, self.seed])
+        mean_gap = SAMPLE_RATE_HZ / self.rate_hz
+        spacing = self.spacing_s * SAMPLE_RATE_HZ
+        guard = 2.0 * self.width_s * SAMPLE_RATE_HZ
+
+        # exponential gaps, never shorter than one pair
+        centres, time = [], float(self.first) + guard
+        while True:
+            time += max(rng.exponential(mean_gap), spacing + 2.0 * guard)
+            if time >= count:
+                break
+            centres.append(time)
+        return np.asarray(centres)
+
+    def render(self, count: int, noise_sigma: float) -> np.ndarray:
+        numbers = np.arange(count, dtype=np.float64)
+        out = np.zeros(count, dtype=np.complex128)
+        amplitude = level_amplitude(self.peak_db, noise_sigma)
+        width = self.width_s * SAMPLE_RATE_HZ
+        spacing = self.spacing_s * SAMPLE_RATE_HZ
+
+        # amplitude envelope of half-amplitude width width_s
+        sigma = width / (2.0 * math.sqrt(2.0 * math.log(2.0)))
+        span = int(math.ceil(5.0 * sigma))
+        rng = np.random.default_rng([0xD3F, self.seed])
+        for centre in self.starts(count):
+            phase = rng.random()
+            for middle in (centre, centre + spacing):
+                low = max(int(middle) - span, 0)
+                high = min(int(middle) + span + 1, count)
+                if low >= high:
+                    continue
+                part = numbers[low:high]
+                envelope = np.exp(-0.5 * ((part - middle) / sigma) ** 2)
+                cycles = phase + part * (self.offset_hz / SAMPLE_RATE_HZ)
+                out[low:high] += amplitude * envelope * np.exp(2j * np.pi * np.mod(cycles, 1.0))
+        return out
+
+
+@dataclass
+class RectPulse:
+    """Rectangular pulse of length samples from start, peak_db above the noise."""
+    start: int
+    length: int
+    peak_db: float
+    offset_hz: float = 0.0
+    phase: float = 0.0
+
+    def render(self, count: int, noise_sigma: float) -> np.ndarray:
+        out = np.zeros(count, dtype=np.complex128)
+        low, high = max(self.start, 0), min(self.start + self.length, count)
+        if low < high:
+            numbers = np.arange(low, high, dtype=np.float64)
+            cycles = self.phase + numbers * (self.offset_hz / SAMPLE_RATE_HZ)
+            out[low:high] = level_amplitude(self.peak_db, noise_sigma) * np.exp(2j * np.pi * np.mod(cycles, 1.0))
+        return out
+
+
+@dataclass
+class LevelStep:
+    """Change of level_db from sample on, of the noise alone or of the whole input."""
+    sample: int
+    level_db: float
+
+
+# =============================================================================
+# Scenes
+# =============================================================================
+@dataclass
+class Rendered:
+    """Quantized input parts and the clean components before quantization."""
+    i: np.ndarray
+    q: np.ndarray
+    components: Dict[str, np.ndarray]
+    clips: int
+
+    @property
+    def total(self) -> np.ndarray:
+        return sum(self.components.values())
+
+    def __len__(self):
+        return len(self.i)
+
+
+@dataclass
+class Scene:
+    """Input of count samples: noise of noise_sigma per part, a BPSK signal,
+    tones, pulses, noise steps and steps of the whole input."""
+    count: int
+    noise_sigma: float = 8.0
+    signal: Optional[Bpsk] = None
+    tones: List[Tone] = field(default_factory=list)
+    pulses: list = field(default_factory=list)
+    noise_steps: List[LevelStep] = field(default_factory=list)
+    power_steps: List[LevelStep] = field(default_factory=list)
+    seed: int = 1
+
+    def noise(self) -> np.ndarray:
+        rng = np.random.default_rng([0x4015E, self.seed])
+        return self.noise_sigma * (rng.standard_normal(self.count) + 1j * rng.standard_normal(self.count))
+
+    @staticmethod
+    def step_gain(count: int, steps: Sequence[LevelStep]) -> np.ndarray:
+        gain = np.ones(count)
+        for step in sorted(steps, key=lambda item: item.sample):
+            gain[max(step.sample, 0):] *= 10.0 ** (step.level_db / 20.0)
+        return gain
+
+    def components(self, without: Iterable[str] = ()) -> Dict[str, np.ndarray]:
+        """Clean components by name; those named in without are left out."""
+        without = set(without)
+        numbers = np.arange(self.count, dtype=np.float64)
+        parts = {}
+        if "noise" not in without and self.noise_sigma > 0:
+            parts["noise"] = self.noise() * self.step_gain(self.count, self.noise_steps)
+        if "signal" not in without and self.signal is not None:
+            parts["signal"] = self.signal.amplitude(self.noise_sigma) * self.signal.replica(numbers)
+        if "tones" not in without and self.tones:
+            parts["tones"] = sum(tone.render(numbers, self.noise_sigma) for tone in self.tones)
+        if "pulses" not in without and self.pulses:
+            parts["pulses"] = sum(pulse.render(self.count, self.noise_sigma) for pulse in self.pulses)
+        if self.power_steps:
+            gain = self.step_gain(self.count, self.power_steps)
+            parts = {name: value * gain for name, value in parts.items()}
+        return parts
+
+    def render(self, without: Iterable[str] = ()) -> Rendered:
+        parts = self.components(without)
+        total = sum(parts.values()) if parts else np.zeros(self.count, dtype=np.complex128)
+        i, q = quantize(total)
+        clips = int(np.count_nonzero((i == INPUT_MIN) | (i == INPUT_MAX))
+                    + np.count_nonzero((q == INPUT_MIN) | (q == INPUT_MAX)))
+        return Rendered(i, q, parts, clips)
+
+
+def quantize(values: np.ndarray) -> Tuple[np.ndarray, np.ndarray]:
+    """12-bit parts, rounded half up and clipped to full scale."""
+    i = np.clip(np.floor(np.real(values) + 0.5), INPUT_MIN, INPUT_MAX).astype(np.int64)
+    q = np.clip(np.floor(np.imag(values) + 0.5), INPUT_MIN, INPUT_MAX).astype(np.int64)
+    return i, q
+
+
+# =============================================================================
+# Arrival patterns
+# =============================================================================
+def regular_cycles(count: int, start: int = 0, period: int = SWEEP_CYCLES) -> np.ndarray:
+    return start + period * np.arange(count, dtype=np.int64)
+
+
+def bunched_cycles(count: int, burst: int, start: int = 0, period: int = SWEEP_CYCLES) -> np.ndarray:
+    """Bursts of burst samples in consecutive cycles, one burst every burst periods."""
+    index = np.arange(count, dtype=np.int64)
+    return start + (index // burst) * (burst * period) + index % burst
+
+
+def stopped_cycles(count: int, stop_after: int, gap: int, start: int = 0,
+                   period: int = SWEEP_CYCLES) -> np.ndarray:
+    """Regular arrivals that stop after stop_after samples and restart gap cycles later."""
+    cycles = regular_cycles(count, start, period)
+    cycles[stop_after:] += gap
+    return cycles
+
+
+def jittered_cycles(count: int, seed: int, start: int = 0, spread: int = 23,
+                    period: int = SWEEP_CYCLES) -> np.ndarray:
+    """One sample somewhere in every period-cycle slot, so the long-term rate is nominal."""
+    rng = np.random.default_rng([0x1177E, seed])
+    return start + period * np.arange(count, dtype=np.int64) + rng.integers(0, spread + 1, size=count)
+
+
+def arrivals(cycles: Sequence[int], i: Sequence[int], q: Sequence[int]) -> List[Tuple[int, int, int]]:
+    """(cycle, i, q) per sample for the harness, in cycle order."""
+    cycles = np.asarray(cycles, dtype=np.int64)
+    if len(cycles) > 1 and np.any(np.diff(cycles) <= 0):
+        raise ValueError("arrival cycles must rise")
+    return [(int(cycle), int(part_i), int(part_q)) for cycle, part_i, part_q in zip(cycles, i, q)]
+
+
+def sample_index(arrival_list: Sequence[Tuple[int, int, int]]) -> Dict[int, int]:
+    """Position in the input of the sample that arrived in each cycle."""
+    return {arrival[0]: number for number, arrival in enumerate(arrival_list)}
+
+
+# =============================================================================
+# Register words
+# =============================================================================
+REG_ID = 0x000
+REG_STATUS = 0x004
+REG_IRQ_STATUS = 0x008
+REG_IRQ_ENABLE = 0x00C
+REG_COMMIT = 0x010
+REG_SAMPLE_COUNT = 0x014
+REG_MISSED_COUNT = 0x018
+REG_BLANK_CTRL = 0x040
+REG_BLANK_THRESHOLD = 0x044
+REG_BLANK_ABSOLUTE = 0x048
+REG_BLANK_POST = 0x04C
+REG_AGC_CTRL = 0x050
+REG_AGC_TARGET = 0x054
+REG_GAIN = 0x058
+REG_GAIN_MIN = 0x05C
+REG_GAIN_MAX = 0x060
+REG_MON_CTRL = 0x064
+REG_RESTART = 0x068
+REG_MON_INDEX = 0x100
+REG_MON_BLANKED = 0x118
+REG_MON_PULSES = 0x11C
+REG_MON_SUSPENSIONS = 0x120
+REG_MON_FLOOR = 0x130
+REG_MON_GAIN = 0x134
+
+IRQ_WINDOW = 1 << 0
+IRQ_MISSED = 1 << 1
+IRQ_LOST = 1 << 2
+IRQ_SUSPENSION = 1 << 3
+IRQ_CHANGE_SHIFT = 4
+IRQ_AGC_LIMIT = 1 << 8
+IRQ_ALL = 0x1FF
+
+STATUS_BANK = 1 << 0
+STATUS_LOCKOUT = 1 << 1
+STATUS_SUSPENDED = 1 << 2
+STATUS_AGC_LIMIT = 1 << 3
+STATUS_ENGAGED_SHIFT = 4
+
+MODE_OFF, MODE_ON, MODE_AUTO = 0, 1, 2
+
+
+def reg_notch_ctrl(stage: int) -> int:
+    return 0x080 + 16 * stage
+
+
+def reg_notch_ratio(stage: int) -> int:
+    return 0x084 + 16 * stage
+
+
+def reg_notch_zero(stage: int) -> int:
+    return 0x088 + 16 * stage
+
+
+def reg_mon_zero_i(stage: int) -> int:
+    return 0x140 + 32 * stage
+
+
+def reg_mon_zero_q(stage: int) -> int:
+    return 0x144 + 32 * stage
+
+
+def reg_mon_stage(stage: int) -> int:
+    return 0x148 + 32 * stage
+
+
+def gain_fields(value: float) -> Tuple[int, int]:
+    """(MANTISSA, SHIFT) nearest to value, mantissa bit 15 set, clamped to the representable range."""
+    if value <= 0:
+        raise ValueError("gain must be positive")
+    exponent = math.floor(math.log2(value))
+    shift = 15 - exponent
+    mantissa = int(round(value * 2.0 ** shift))
+    if mantissa >= 1 << 16:
+        mantissa, shift = mantissa >> 1, shift - 1
+    if shift < 0:
+        return 0xFFFF, 0
+    if shift > 31:
+        return 0x8000, 31
+    return mantissa, shift
+
+
+def gain_value(mantissa: int, shift: int) -> float:
+    return mantissa * 2.0 ** -shift
+
+
+def zero_fields(offset_hz: float) -> Tuple[int, int]:
+    """NOTCH_ZERO parts of a unit zero at offset_hz, kept inside the unit circle."""
+    angle = 2.0 * math.pi * offset_hz / SAMPLE_RATE_HZ
+    radius = float(1 << 14)
+    while True:
+        real = int(round(math.cos(angle) * radius))
+        imag = int(round(math.sin(angle) * radius))
+        if real * real + imag * imag <= 1 << 28:
+            return real, imag
+        radius -= 0.5
+
+
+def zero_offset_hz(real: int, imag: int) -> float:
+    """Frequency of a notch zero given by its parts."""
+    return math.atan2(imag, real) * SAMPLE_RATE_HZ / (2.0 * math.pi)
+
+
+def signed(value: int, bits: int) -> int:
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+@dataclass
+class StageSettings:
+    mode: int = MODE_OFF
+    width: int = 6
+    step: int = 6
+    average: int = 8
+    engage: int = 0x0400
+    release: int = 0x0200
+    zero_real: int = 0
+    zero_imag: int = 0
+
+
+@dataclass
+class Settings:
+    """Staging register fields, reset values by default."""
+    blank_enable: int = 0
+    absolute: int = 0
+    floor_shift: int = 10
+    run_limit: int = 12
+    pre: int = 2
+    factor: int = 0x0800
+    level: int = 0
+    post: int = 32
+    agc_auto: int = 1
+    agc_window: int = 10
+    agc_step: int = 5
+    agc_level: int = 4
+    target: int = 0x3753
+    gain: Tuple[int, int] = (0x8000, 15)
+    gain_min: Tuple[int, int] = (0x8000, 31)
+    gain_max: Tuple[int, int] = (0x8000, 9)
+    mon_window: int = 16
+    stages: List[StageSettings] = field(default_factory=lambda: [StageSettings() for _ in range(4)])
+
+    def words(self) -> List[Tuple[int, int]]:
+        """(address, data) of every staging register but RESTART."""
+        words = [
+            (REG_BLANK_CTRL, (self.blank_enable & 1) | (self.absolute & 1) << 1 | (self.floor_shift & 0x1F) << 8
+             | (self.run_limit & 0x1F) << 16 | (self.pre & 0xF) << 24),
+            (REG_BLANK_THRESHOLD, self.factor & 0xFFFF),
+            (REG_BLANK_ABSOLUTE, self.level & 0xFFFFFF),
+            (REG_BLANK_POST, self.post & 0x3FF),
+            (REG_AGC_CTRL, (self.agc_auto & 1) | (self.agc_window & 0x1F) << 8 | (self.agc_step & 0xF) << 16
+             | (self.agc_level & 0x7) << 24),
+            (REG_AGC_TARGET, self.target & 0xFFFF),
+            (REG_GAIN, self.gain[0] | self.gain[1] << 16),
+            (REG_GAIN_MIN, self.gain_min[0] | self.gain_min[1] << 16),
+            (REG_GAIN_MAX, self.gain_max[0] | self.gain_max[1] << 16),
+            (REG_MON_CTRL, self.mon_window & 0x1F),
+        ]
+        for index, stage in enumerate(self.stages):
+            words.append((reg_notch_ctrl(index), (stage.mode & 3) | (stage.width & 0xF) << 4
+                          | (stage.step & 0xF) << 8 | (stage.average & 0x1F) << 16))
+            words.append((reg_notch_ratio(index), (stage.engage & 0xFFFF) | (stage.release & 0xFFFF) << 16))
+            words.append((reg_notch_zero(index), (stage.zero_real & 0xFFFF) | (stage.zero_imag & 0xFFFF) << 16))
+        return words
+
+
+def restart_word(stages: Iterable[int] = (), agc: bool = False) -> int:
+    return sum(1 << stage for stage in stages) | (int(agc) << 4)
+
+
+# =============================================================================
+# Transfers and playback
+# =============================================================================
+@dataclass
+class Transfer:
+    """One APB transfer whose access cycle is cycle."""
+    cycle: int
+    write: bool
+    addr: int
+    data: int = 0
+    strobe: int = 0xF
+
+    def as_tuple(self):
+        return (self.cycle, self.write, self.addr, self.data, self.strobe)
+
+
+def program(settings: Settings, start: int, restart: int = 0, spacing: int = 2,
+            commit: bool = True) -> List[Transfer]:
+    """Writes of every staging register from cycle start, spacing cycles apart, then COMMIT."""
+    transfers, cycle = [], start
+    for addr, data in settings.words():
+        transfers.append(Transfer(cycle, True, addr, data))
+        cycle += spacing
+    if restart:
+        transfers.append(Transfer(cycle, True, REG_RESTART, restart))
+        cycle += spacing
+    if commit:
+        transfers.append(Transfer(cycle, True, REG_COMMIT, 1))
+    return transfers
+
+
+def play(model, arrival_list, transfers: Sequence[Transfer] = (), end: Optional[int] = None):
+    """Feeds a model in cycle order, samples before transfers in one cycle.
+    Returns (transfer, rdata, error) per transfer."""
+    events = [(arrival[0], 0, position) for position, arrival in enumerate(arrival_list)]
+    events += [(transfer.cycle, 1, position) for position, transfer in enumerate(transfers)]
+    events.sort()
+    answers = [None] * len(transfers)
+    for cycle, kind, position in events:
+        if kind == 0:
+            _, part_i, part_q = arrival_list[position]
+            model.sample(cycle, part_i, part_q)
+        else:
+            transfer = transfers[position]
+            answers[position] = (transfer,) + tuple(model.apb(cycle, transfer.write, transfer.addr,
+                                                              transfer.data, transfer.strobe))
+    if end is None:
+        last = max([event[0] for event in events], default=0)
+        end = last + LATENCY_CYCLES + FIFO_DEPTH * SWEEP_CYCLES + SWEEP_CYCLES
+    model.advance(end)
+    return answers
+
+
+def drain_cycle(arrival_list, transfers: Sequence[Transfer] = ()) -> int:
+    """A cycle by which every accepted sample has left the block."""
+    last = max([arrival[0] for arrival in arrival_list] + [transfer.cycle for transfer in transfers] + [0])
+    return last + LATENCY_CYCLES + (FIFO_DEPTH + 2) * SWEEP_CYCLES
+
+
+# =============================================================================
+# Measurements
+# =============================================================================
+def tone_amplitude(values: np.ndarray, numbers: np.ndarray, offset_hz: float) -> complex:
+    """Least-squares complex amplitude of a tone at offset_hz in values taken at sample numbers."""
+    reference = np.exp(2j * np.pi * np.mod(np.asarray(numbers, dtype=np.float64)
+                                           * (offset_hz / SAMPLE_RATE_HZ), 1.0))
+    return complex(np.vdot(reference, np.asarray(values, dtype=np.complex128)) / len(reference))
+
+
+def tone_residual_db(values: np.ndarray, numbers: np.ndarray, tone: Tone, noise_sigma: float,
+                     scale: float = 1.0) -> float:
+    """Tone power left in values, relative to the tone's input power, in dB.
+    scale converts values to input units."""
+    amplitude = abs(tone_amplitude(values, numbers, tone.offset_hz)) * scale
+    reference = level_amplitude(tone.level_db, noise_sigma)
+    return 20.0 * math.log10(max(amplitude, 1e-12) / reference)
+
+
+def correlations(values: np.ndarray, numbers: np.ndarray, signal: Bpsk, block: int = SAMPLES_PER_MS,
+                 noise_shifts: int = 32) -> Tuple[np.ndarray, np.ndarray]:
+    """Per block of block samples: the correlation with the true code and carrier,
+    and with noise_shifts shifted copies of the code, which see only noise."""
+    values = np.asarray(values, dtype=np.complex128)
+    numbers = np.asarray(numbers, dtype=np.float64)
+    blocks = len(values) // block
+    used = blocks * block
+    wiped = (values[:used] * np.conj(signal.carrier(numbers[:used]))).reshape(blocks, block)
+    code = signal.code.astype(np.float64)
+    length = len(code)
+    chip = np.floor(signal.code_phase + numbers[:used] * (signal.chip_rate_hz / SAMPLE_RATE_HZ)).astype(np.int64)
+    offsets = [0] + [7 + shift * max(length // (noise_shifts + 1), 3) for shift in range(noise_shifts)]
+    sums = np.empty((blocks, len(offsets)), dtype=np.complex128)
+    for column, offset in enumerate(offsets):
+        replica = code[(chip + offset) % length].reshape(blocks, block)
+        sums[:, column] = (np.einsum("ij,ij->i", wiped.real, replica)
+                           + 1j * np.einsum("ij,ij->i", wiped.imag, replica))
+    return sums[:, 0], sums[:, 1:]
+
+
+def post_correlation_snr(values: np.ndarray, numbers: np.ndarray, signal: Bpsk,
+                         block: int = SAMPLES_PER_MS, noise_shifts: int = 32) -> float:
+    """Coherent SNR of block-sample integrations: signal power over noise power per block."""
+    true, noise = correlations(values, numbers, signal, block, noise_shifts)
+    noise_power = float(np.mean(np.abs(noise) ** 2))
+    signal_power = float(np.mean(np.abs(true) ** 2)) - noise_power
+    return max(signal_power, 1e-30) / noise_power
+
+
+def snr_loss_db(values: np.ndarray, reference: np.ndarray, numbers: np.ndarray, signal: Bpsk,
+                block: int = SAMPLES_PER_MS) -> float:
+    """SNR loss of values against reference in dB, both taken at the same sample numbers."""
+    return 10.0 * math.log10(post_correlation_snr(reference, numbers, signal, block)
+                             / post_correlation_snr(values, numbers, signal, block))
+
+
+def theory_snr(signal: Bpsk, block: int = SAMPLES_PER_MS) -> float:
+    """C/N0 times the integration time."""
+    return 10.0 ** (signal.cn0_dbhz / 10.0) * block / SAMPLE_RATE_HZ
+
+
+def blanked_energy_fraction(pulse: np.ndarray, blanked: np.ndarray) -> float:
+    """Fraction of a pulse component's energy on blanked samples."""
+    energy = np.abs(np.asarray(pulse)) ** 2
+    total = float(energy.sum())
+    return float(energy[np.asarray(blanked, dtype=bool)].sum()) / total if total > 0 else 1.0
+
+
+def pulse_samples(pulse: np.ndarray, above: float) -> np.ndarray:
+    """Samples where a pulse component's power is above a level."""
+    return np.abs(np.asarray(pulse)) ** 2 > above
