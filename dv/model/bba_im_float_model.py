@@ -1,0 +1,219 @@
+# =============================================================================
+# bba_im_float_model.py : float model of the pulse blanker and notch stages
+# =============================================================================
+"""Double-precision model of the front end's blanker and notch stages.
+
+The equations are those of the bit-exact model with no rounding and no
+width. Samples are taken as one per sweep with no gap, so the pre- and
+post-blanking windows count samples. The step normalization keeps the
+power of two of the fixed-point design unless ``exact_step`` is set.
+"""
+
+import math
+from dataclasses import dataclass
+from typing import List, Optional
+
+import numpy as np
+
+MODE_OFF, MODE_ON, MODE_AUTO = 0, 1, 2
+DELAY_SAMPLES = 16
+SHRINK = 1.0 - 2.0 ** -8
+ZERO_FRAC = 22
+
+
+# =============================================================================
+# Settings
+# =============================================================================
+@dataclass
+class BlankerSettings:
+    enable: bool = True
+    absolute: bool = False
+    floor_shift: int = 10
+    run_limit: int = 12
+    pre: int = 2
+    post: int = 32
+    factor: float = 8.0
+    level: float = 0.0
+
+
+@dataclass
+class StageSettings:
+    mode: int = MODE_OFF
+    width: int = 6
+    step: int = 6
+    average: int = 8
+    engage: float = 4.0
+    release: float = 2.0
+    zero: complex = 0j
+
+
+# =============================================================================
+# Pulse blanker
+# =============================================================================
+@dataclass
+class BlankerResult:
+    blank: np.ndarray
+    exceeded: np.ndarray
+    suspended: np.ndarray
+    floor: np.ndarray
+
+
+def blanker(i, q, cfg: BlankerSettings) -> BlankerResult:
+    """Blank flags of a gapless stream, with the floor after each sample."""
+    power = np.asarray(i, dtype=float) ** 2 + np.asarray(q, dtype=float) ** 2
+    count = len(power)
+    blank = np.zeros(count, dtype=bool)
+    exceeded = np.zeros(count, dtype=bool)
+    suspended = np.zeros(count, dtype=bool)
+    markable = np.ones(count, dtype=bool)
+    floors = np.zeros(count)
+
+    floor = 0.0
+    state_suspended = False
+    suspension_count = 0
+    run = 0
+    post_end = None
+    alpha = 2.0 ** -cfg.floor_shift
+    for n in range(count):
+        p = power[n]
+        exceed = p > cfg.level if cfg.absolute else p > floor * cfg.factor
+        exceeded[n] = exceed
+        entry = False
+        if state_suspended:
+            if suspension_count >= 4 << cfg.floor_shift and not exceed:
+                state_suspended = False
+                run = 0
+            else:
+                suspended[n] = True
+                markable[n] = False
+                suspension_count += 1
+        else:
+            if cfg.enable:
+                entry = exceed or (post_end is not None and n <= post_end)
+                if exceed:
+                    post_end = n + cfg.post
+                    first = max(n - cfg.pre, 0)
+                    blank[first:n] |= markable[first:n]
+            if entry:
+                run += 1
+                if run >= 1 << cfg.run_limit:
+                    run = 0
+                    post_end = None
+                    state_suspended = True
+                    suspension_count = 0
+            else:
+                run = 0
+        if not entry:
+            floor += (p - floor) * alpha
+        blank[n] |= entry
+        floors[n] = floor
+    return BlankerResult(blank, exceeded, suspended, floors)
+
+
+# =============================================================================
+# Notch stages
+# =============================================================================
+class Stage:
+    def __init__(self, cfg: StageSettings, exact_step: bool = False):
+        self.cfg = cfg
+        self.exact_step = exact_step
+        self.initial()
+
+    def initial(self):
+        self.z = complex(self.cfg.zero)
+        self.a_last = 0j
+        self.ax = 0.0
+        self.ay = 0.0
+        self.aa = 0.0
+        self.warm = 0
+        self.engaged = False
+
+    def step(self, x: complex, blank: bool = False) -> complex:
+        cfg = self.cfg
+        if cfg.mode == MODE_OFF:
+            self.initial()
+            return 0j if blank else x
+
+        p = self.z * self.a_last
+        if blank:
+            self.a_last = p
+            return 0j
+
+        # filter
+        beta = 1.0 - 2.0 ** -cfg.width
+        a = x + beta * p
+        y = x - (1.0 - beta) * p
+
+        # adaptation
+        g = y * self.a_last.conjugate()
+        if self.exact_step:
+            mu = 2.0 ** -cfg.step / self.aa if self.aa > 0 else 2.0 ** -ZERO_FRAC
+        else:
+            level = math.floor(self.aa)
+            e = level.bit_length() - 1 if level else 0
+            mu = 2.0 ** -max(cfg.step + e, ZERO_FRAC)
+        zc = self.z + mu * g
+        self.z = zc if abs(zc) <= 1.0 else self.z * SHRINK
+
+        # averages and engagement
+        alpha = 2.0 ** -cfg.average
+        self.ax += (abs(x) ** 2 - self.ax) * alpha
+        self.ay += (abs(y) ** 2 - self.ay) * alpha
+        self.aa += (abs(a) ** 2 - self.aa) * alpha
+        self.warm = min(self.warm + 1, 4 << 16)
+        engaged = self.engaged
+        if self.warm >= 4 << cfg.average:
+            if not engaged:
+                self.engaged = self.ax > cfg.engage * self.ay
+            else:
+                self.engaged = not self.ax < cfg.release * self.ay
+        self.a_last = a
+        return y if cfg.mode == MODE_ON or engaged else x
+
+
+def cascade(x, settings: List[StageSettings], blank=None, exact_step: bool = False):
+    """Runs the stages over x; returns the outputs of every stage and the zeros."""
+    stages = [Stage(cfg, exact_step) for cfg in settings]
+    count = len(x)
+    outputs = np.zeros((len(stages), count), dtype=complex)
+    zeros = np.zeros((len(stages), count), dtype=complex)
+    flags = np.zeros(count, dtype=bool) if blank is None else np.asarray(blank, dtype=bool)
+    for n in range(count):
+        value = complex(x[n])
+        for k, stage in enumerate(stages):
+            value = stage.step(value, bool(flags[n]))
+            outputs[k, n] = value
+            zeros[k, n] = stage.z
+    return outputs, zeros
+
+
+# =============================================================================
+# Helpers
+# =============================================================================
+def notch_response(zero: complex, width: int, frequency):
+    """H at ``frequency`` in cycles per sample for zero z and beta = 1 - 2^-b."""
+    beta = 1.0 - 2.0 ** -width
+    rotation = np.exp(-2j * np.pi * np.asarray(frequency, dtype=float))
+    return (1.0 - zero * rotation) / (1.0 - beta * zero * rotation)
+
+
+def tone_power(signal, frequency: float, start: int = 0) -> float:
+    """Power of the tone at ``frequency`` (cycles per sample) in a signal."""
+    values = np.asarray(signal, dtype=complex)[start:]
+    n = np.arange(start, start + len(values))
+    return float(abs(np.mean(values * np.exp(-2j * np.pi * frequency * n))) ** 2)
+
+
+def tone(count: int, frequency: float, amplitude: float, phase: float = 0.0):
+    n = np.arange(count)
+    return amplitude * np.exp(1j * (2 * np.pi * frequency * n + phase))
+
+
+def quantize_input(signal, rng: Optional[np.random.Generator] = None, sigma: float = 0.0):
+    """Adds complex Gaussian noise of ``sigma`` per part and rounds to 12 bits."""
+    values = np.asarray(signal, dtype=complex)
+    if rng is not None and sigma > 0:
+        values = values + sigma * (rng.standard_normal(len(values)) + 1j * rng.standard_normal(len(values)))
+    i = np.clip(np.round(values.real), -2048, 2047).astype(np.int64)
+    q = np.clip(np.round(values.imag), -2048, 2047).astype(np.int64)
+    return i, q
