@@ -143,15 +143,17 @@ next cycle sees it. ``pprot_i`` is ignored.
 
 ``pstrb_i`` selects the bytes that a write changes. The other bytes keep
 their value, and the range checks below apply to the merged value. A write
-with no strobe set changes nothing and is not refused. Reserved bits are
-ignored on write and read as zero.
+with no strobe set at a mapped offset changes nothing and is never refused,
+even at a read-only register. ``GO`` counts as written only when
+``pstrb_i[0]`` and ``pwdata_i[0]`` are both set. Reserved bits are ignored
+on write and read as zero.
 
 ``pslverr_o`` is raised in the access cycle of a transfer that:
 
 - addresses an offset that is not in the register map or is not a multiple
   of four;
 - writes a read-only register (``ID``, ``STATUS``, ``SAMPLE_COUNT``,
-  ``MISSED_COUNT`` and every ``MON_`` register);
+  ``MISSED_COUNT`` and every ``MON_`` register) with a strobe set;
 - writes a staging register so that a field of the merged value is outside
   its range (section 5.3);
 - writes ``COMMIT`` with ``GO`` set while the lockout holds (section 6.2).
@@ -409,8 +411,8 @@ window and marks nothing.
 
 The run count counts consecutive samples blanked at entry and is zero
 after reset. A sample not blanked at entry sets it to zero. When a sample
-blanked at entry brings it to 2^l, with l the ``RUN_LIMIT`` of that sample's
-bank, the run count returns to zero, the post-blanking window closes and the
+blanked at entry brings it to 2^l or more, with l the ``RUN_LIMIT`` of that
+sample's bank, the run count returns to zero, the post-blanking window closes and the
 blanker becomes suspended from the next sample on.
 
 A suspended sample is never blanked and updates the floor. The suspension
@@ -427,8 +429,8 @@ A sample leaves the blanker 16 sweeps after its own. It is blanked when it
 was blanked at entry or marked by a later exceeding sample. A suspended
 sample is never marked. The sample that ends a suspension is not a suspended
 sample, so it can be marked.
-A pulse is a run of consecutive blanked samples, counted at its first
-sample. The first sample of each suspension carries a suspension mark.
+A pulse is a run of consecutive blanked samples in order of acceptance,
+counted at its first sample. Empty sweeps do not split a run. The first sample of each suspension carries a suspension mark.
 
 Notch stages
 ------------
@@ -483,8 +485,8 @@ A stage in ON or AUTO computes:
    0. The step shift is s = max(m + e - 22, 0).
 6. The candidate zc has the parts rnd(g, s) added to those of z, each
    saturated to signed 24 bits. When zcr^2 + zci^2 <= 2^44 (|zc| <= 1), z
-   becomes zc. Otherwise z becomes z - fdiv(z, 2^8), per part, which moves it
-   inward.
+   becomes zc. Otherwise z becomes z - fdiv(z, 2^16), per part, which moves
+   it inward by a step small enough not to limit the notch depth.
 7. Each average A of a power P (Ax of |x|^2, Ay of |y|^2, Aa of |a|^2)
    becomes A + fdiv(P x 2^16 - A, 2^t).
 8. The warm count rises by one and saturates at 4 x 2^16. When it is at
@@ -543,7 +545,7 @@ not blanked then adds to the counts:
 
 1. The level count rises by the number of output parts with magnitude of at
    least ``LEVEL`` (0, 1 or 2), and the sample count rises by one.
-2. When the sample count reaches 2^w, the window ends. With C the level
+2. When the sample count is 2^w or more, the window ends. With C the level
    count and F the target fraction, the gain goes down when C x 2^16 >
    F x 2^(w+1), up when C x 2^16 < F x 2^(w+1), and stays otherwise. Both
    counts return to zero.

@@ -40,7 +40,7 @@ package bba_im_pkg;
   localparam int unsigned FloorShiftMax = 16;
   localparam int unsigned RunLimitMin = 8;
   localparam int unsigned RunLimitMax = 16;
-  localparam int unsigned FactorMin = 16'h0400;
+  localparam logic [FactorWidth-1:0] FactorMin = 16'h0400;
 
   // ===========================================================================
   // Notch stages
@@ -52,7 +52,7 @@ package bba_im_pkg;
   localparam int unsigned ZeroFracWidth = 22;
   localparam int unsigned SeedWidth = 16;
   localparam int unsigned SeedShift = ZeroFracWidth - 14;
-  localparam int unsigned ShrinkShift = 8;
+  localparam int unsigned ShrinkShift = 16;
   localparam int unsigned AvgFracWidth = 16;
   localparam int unsigned StagePowerWidth = 36;
   localparam int unsigned AvgWidth = StagePowerWidth + AvgFracWidth;
@@ -68,7 +68,7 @@ package bba_im_pkg;
   localparam int unsigned NotchWidthMax = 8;
   localparam int unsigned AverageMin = 4;
   localparam int unsigned AverageMax = 16;
-  localparam int unsigned RatioMin = 16'h0100;
+  localparam logic [RatioWidth-1:0] RatioMin = 16'h0100;
 
   // ===========================================================================
   // Requantizer and AGC
