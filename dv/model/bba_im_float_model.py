@@ -17,7 +17,7 @@ import numpy as np
 
 MODE_OFF, MODE_ON, MODE_AUTO = 0, 1, 2
 DELAY_SAMPLES = 16
-SHRINK = 1.0 - 2.0 ** -8
+SHRINK_SHIFT = 8
 ZERO_FRAC = 22
 
 
@@ -114,9 +114,10 @@ def blanker(i, q, cfg: BlankerSettings) -> BlankerResult:
 # Notch stages
 # =============================================================================
 class Stage:
-    def __init__(self, cfg: StageSettings, exact_step: bool = False):
+    def __init__(self, cfg: StageSettings, exact_step: bool = False, shrink_shift: int = SHRINK_SHIFT):
         self.cfg = cfg
         self.exact_step = exact_step
+        self.shrink = 1.0 - 2.0 ** -shrink_shift
         self.initial()
 
     def initial(self):
@@ -153,7 +154,7 @@ class Stage:
             e = level.bit_length() - 1 if level else 0
             mu = 2.0 ** -max(cfg.step + e, ZERO_FRAC)
         zc = self.z + mu * g
-        self.z = zc if abs(zc) <= 1.0 else self.z * SHRINK
+        self.z = zc if abs(zc) <= 1.0 else self.z * self.shrink
 
         # averages and engagement
         alpha = 2.0 ** -cfg.average
@@ -171,9 +172,10 @@ class Stage:
         return y if cfg.mode == MODE_ON or engaged else x
 
 
-def cascade(x, settings: List[StageSettings], blank=None, exact_step: bool = False):
+def cascade(x, settings: List[StageSettings], blank=None, exact_step: bool = False,
+            shrink_shift: int = SHRINK_SHIFT):
     """Runs the stages over x; returns the outputs of every stage and the zeros."""
-    stages = [Stage(cfg, exact_step) for cfg in settings]
+    stages = [Stage(cfg, exact_step, shrink_shift) for cfg in settings]
     count = len(x)
     outputs = np.zeros((len(stages), count), dtype=complex)
     zeros = np.zeros((len(stages), count), dtype=complex)

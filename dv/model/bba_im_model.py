@@ -280,7 +280,7 @@ class Record:
     ``in_clips``, ``window_last``.
     Blanker: ``power``, ``exceeded``, ``blank_entry``, ``marked``, ``blank``,
     ``suspended`` (handled in a suspension), ``suspension_start``,
-    ``pulse_start``, ``floor`` (integer part after the sample).
+    ``pulse_start``, ``floor`` (16 fractional bits, after the sample).
     Notch: ``stage_out`` (four (re, im) stage outputs), ``zero`` (four (zr, zi)
     after the sample), ``engaged`` (four bools after it), ``change`` (mask).
     Requantizer: ``v`` (re, im), ``out`` (i, q), ``out_clips``, ``gain``
@@ -741,7 +741,7 @@ class ImModel:
                 raise ModelError(f"floor {floor} leaves unsigned {FLOOR_BITS} bits")
             self._floor = floor
         record.blank_entry = blank
-        record.floor = floor >> 16
+        record.floor = floor
 
     # -------------------------------------------------------------------------
     # Delay line exit, notch stages, requantizer and monitor
@@ -881,7 +881,7 @@ class ImModel:
             "MON_IN_CLIPS": sums[6],
             "MON_OUT_CLIPS": sums[7],
             "MON_LOST": sums[8],
-            "MON_FLOOR": record.floor,
+            "MON_FLOOR": record.floor >> 16,
             "MON_GAIN": self._gain[0] | self._gain[1] << 16,
         }
         for k, stage in enumerate(self._stages):
