@@ -503,13 +503,13 @@ def test_stage_candidate_on_circle_kept_and_outside_moved_in():
     # p = 101, y = 200 - 25 = 175, g = 17675 pushes z outside
     stage, outputs = run_stage(stage_settings(zero=0x4000), [(101, 0), (200, 0)])
     assert outputs[1] == (175, 0)
-    assert (stage.zr, stage.zi) == ((1 << 22) - (1 << 14), 0)
+    assert (stage.zr, stage.zi) == ((1 << 22) - 64, 0)
 
     # negative part: p = (0, -101), fdiv(-101, 4) = -26, y = (0, -174)
     stage, outputs = run_stage(stage_settings(zero=0xC000_0000), [(101, 0), (0, -200)])
     assert outputs[1] == (0, -174)
     assert (stage.ar, stage.ai) == (0, -275)
-    assert (stage.zr, stage.zi) == (0, -(1 << 22) + (1 << 14))
+    assert (stage.zr, stage.zi) == (0, -(1 << 22) + 64)
 
 
 def test_stage_inward_move_rounds_down():
@@ -517,9 +517,9 @@ def test_stage_inward_move_rounds_down():
     stage = im.Stage()
     stage.zr, stage.zi, stage.ar, stage.ai = 0, -(1 << 22) + 1, 101, 0
 
-    # zc leaves the circle, fdiv(-4194303, 256) = -16384
+    # zc leaves the circle, fdiv(-4194303, 2^16) = -64
     assert im.stage_step(stage, settings, 0, -200, False)[:2] == (0, -174)
-    assert (stage.zr, stage.zi) == (0, -(1 << 22) + 1 + 16384)
+    assert (stage.zr, stage.zi) == (0, -(1 << 22) + 1 + 64)
 
 
 def test_stage_blanked_sample_holds_prediction():
@@ -802,15 +802,15 @@ def test_tone_notched_and_float_model_agrees():
     signal = fm.tone(TONE_SAMPLES, TONE_FREQUENCY, 1000.0, 0.3)
     i, q = fm.quantize_input(signal, rng, 1000.0 / np.sqrt(2e4))
 
-    # tone 40 dB above the noise, one stage ON with b = 4, m = 6, t = 8
+    # tone 40 dB above the noise, stage 0 ON at its reset settings
     bench = Bench()
-    bench.write(im.notch_ctrl(0), notch_ctrl(im.MODE_ON, width=4, step=6, average=8))
+    bench.write(im.notch_ctrl(0), notch_ctrl(im.MODE_ON))
     bench.commit()
     bench.stream(zip(i.tolist(), q.tolist()))
     records = finish(bench)
     exact = np.array([complex(*record.stage_out[0]) for record in records])
 
-    cfg = fm.StageSettings(mode=fm.MODE_ON, width=4, step=6, average=8)
+    cfg = fm.StageSettings(mode=fm.MODE_ON)
     outputs, zeros = fm.cascade(i + 1j * q, [cfg])
 
     tone_in = fm.tone_power(i + 1j * q, TONE_FREQUENCY, TONE_SETTLE)
@@ -823,6 +823,6 @@ def test_tone_notched_and_float_model_agrees():
     assert abs(np.angle(zero) / (2 * np.pi) - TONE_FREQUENCY) < 1e-4
     assert abs(np.angle(zeros[0, -1]) / (2 * np.pi) - TONE_FREQUENCY) < 1e-4
 
-    response = fm.notch_response(zeros[0, -1], 4, [TONE_FREQUENCY, TONE_FREQUENCY + 0.25])
+    response = fm.notch_response(zeros[0, -1], 6, [TONE_FREQUENCY, TONE_FREQUENCY + 0.25])
     assert abs(response[0]) < 0.1
     assert abs(abs(response[1]) - 1.0) < 0.1
