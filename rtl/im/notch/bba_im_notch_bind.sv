@@ -1,0 +1,59 @@
+// =============================================================================
+// bba_im_notch_bind.sv : binds the notch bank and stage checkers
+// =============================================================================
+
+bind bba_im_notch bba_im_notch_checker u_notch_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .blanker_notch_sample_i(blanker_notch_sample_i),
+    .notch_requant_sample_o(notch_requant_sample_o),
+    .notch_monitor_snapshot_o(notch_monitor_snapshot_o),
+    .busy_q(busy_q),
+    .phase_q(phase_q),
+    .finish(finish),
+    .sample_q(sample_q),
+    .cfg_q(cfg_q),
+    .stage_mult_request(stage_mult_request),
+    .stage_ratio_request(stage_ratio_request),
+    .mult_stage_result(mult_stage_result),
+    .ratio_stage_result(ratio_stage_result),
+    .stage_predict({
+      gen_stage[3].u_stage.predict,
+      gen_stage[2].u_stage.predict,
+      gen_stage[1].u_stage.predict,
+      gen_stage[0].u_stage.predict
+    }),
+    .stage_decide({
+      gen_stage[3].u_stage.decide,
+      gen_stage[2].u_stage.decide,
+      gen_stage[1].u_stage.decide,
+      gen_stage[0].u_stage.decide
+    }),
+    .stage_limit({
+      gen_stage[3].u_stage.limit,
+      gen_stage[2].u_stage.limit,
+      gen_stage[1].u_stage.limit,
+      gen_stage[0].u_stage.limit
+    })
+);
+
+bind bba_im_notch_stage bba_im_notch_stage_checker u_stage_checker (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .run_i               (run_i),
+    .mult_stage_result_i (mult_stage_result_i),
+    .ratio_stage_result_i(ratio_stage_result_i),
+    .cascade             (cascade),
+    .adapt_sum           (adapt_sum),
+    .power_sum           (power_sum),
+    .limit               (limit),
+    .decide              (decide),
+    .predict             (predict),
+    .a_wide_re           (a_wide_re),
+    .a_wide_im           (a_wide_im),
+    .y_wide_re           (y_wide_re),
+    .y_wide_im           (y_wide_im),
+    .zero_q              (zero_q),
+    .predict_sum_re      (predict_sum_re),
+    .predict_sum_im      (predict_sum_im)
+);

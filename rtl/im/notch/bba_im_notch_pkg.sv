@@ -1,0 +1,118 @@
+// =============================================================================
+// bba_im_notch_pkg.sv : notch bank schedule, widths and local types
+// =============================================================================
+
+package bba_im_notch_pkg;
+
+  import bba_im_pkg::*;
+
+  // ===========================================================================
+  // Schedule
+  // ===========================================================================
+  // Phases count the cycles after a sample's entry cycle. Stage k runs step j
+  // in phase j + k, so the four stages take their multiplier slots in turn.
+  localparam int unsigned LastPhase = SweepCycles - 1;
+  localparam int unsigned MultLatency = 3;
+  localparam int unsigned RatioLatency = 4;
+
+  localparam int unsigned StepPrepare = 1;
+  localparam int unsigned StepCascade = 2;
+  localparam int unsigned StepAdapt = 3;
+  localparam int unsigned StepAdaptSum = StepAdapt + MultLatency;
+  localparam int unsigned StepShift = 7;
+  localparam int unsigned StepSquaresXy = 7;
+  localparam int unsigned StepCandidate = 8;
+  localparam int unsigned StepPowerSum = StepSquaresXy + MultLatency;
+  localparam int unsigned StepAverage = 11;
+  localparam int unsigned StepSquaresZa = 11;
+  localparam int unsigned StepAverageDone = 12;
+  localparam int unsigned StepRatio = 13;
+  localparam int unsigned StepLimit = StepSquaresZa + MultLatency;
+  localparam int unsigned StepFilter = 15;
+  localparam int unsigned StepAccumulate = 15;
+  localparam int unsigned StepAccumulateDone = 16;
+  localparam int unsigned StepDecide = StepRatio + RatioLatency;
+  localparam int unsigned StepPredict = StepFilter + MultLatency;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int unsigned MultLanes = 4;
+  localparam int unsigned OperandWidth = 24;
+  localparam int unsigned OperandSplit = 12;
+  localparam int unsigned ProductWidth = 2 * OperandWidth;
+  localparam int unsigned PartialWidth = OperandWidth + OperandSplit + 1;
+  localparam int unsigned ProductSumWidth = ProductWidth + 1;
+  localparam int unsigned ShiftWidth = 6;
+  localparam int unsigned TermWidth = ZeroWidth + 3;
+  localparam int unsigned CandidateWidth = TermWidth + 1;
+  localparam int unsigned PredictShift = ZeroFracWidth;
+  localparam int unsigned StepBase = ZeroFracWidth;
+  localparam int unsigned RatioProductWidth = AvgWidth + RatioWidth;
+  localparam int unsigned ZeroPowerWidth = 2 * ZeroWidth;
+  localparam logic [ZeroPowerWidth-1:0] ZeroPowerLimit = ZeroPowerWidth'(1) << (2 * ZeroFracWidth);
+
+  // ===========================================================================
+  // Complex values
+  // ===========================================================================
+  typedef struct packed {
+    logic signed [StageWidth-1:0] re;
+    logic signed [StageWidth-1:0] im;
+  } stage_value_t;
+
+  typedef struct packed {
+    logic signed [AccWidth-1:0] re;
+    logic signed [AccWidth-1:0] im;
+  } acc_value_t;
+
+  typedef struct packed {
+    logic signed [ZeroWidth-1:0] re;
+    logic signed [ZeroWidth-1:0] im;
+  } zero_value_t;
+
+  // ===========================================================================
+  // Shared multiplier
+  // ===========================================================================
+  typedef logic signed [OperandWidth-1:0] operand_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+
+  typedef struct packed {
+    logic                     valid;
+    operand_t [MultLanes-1:0] left;
+    operand_t [MultLanes-1:0] right;
+  } mult_request_t;
+
+  typedef struct packed {
+    logic                     valid;
+    product_t [MultLanes-1:0] product;
+  } mult_result_t;
+
+  // ===========================================================================
+  // Ratio multiplier
+  // ===========================================================================
+  typedef struct packed {
+    logic                  valid;
+    logic [AvgWidth-1:0]   avg_x;
+    logic [AvgWidth-1:0]   avg_y;
+    logic [RatioWidth-1:0] ratio;
+  } ratio_request_t;
+
+  // above: 256 Ax > ratio Ay, below: 256 Ax < ratio Ay
+  typedef struct packed {
+    logic valid;
+    logic above;
+    logic below;
+  } ratio_result_t;
+
+  // ===========================================================================
+  // Stage state seen by the bank
+  // ===========================================================================
+  typedef struct packed {
+    zero_value_t         zero;
+    logic                engaged;
+    logic                change;
+    logic [AvgWidth-1:0] avg_x;
+    logic [AvgWidth-1:0] avg_y;
+  } stage_state_t;
+
+endpackage

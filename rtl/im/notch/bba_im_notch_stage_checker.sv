@@ -1,0 +1,100 @@
+// =============================================================================
+// bba_im_notch_stage_checker.sv : notch stage width and zero limit assertions
+// =============================================================================
+
+// verilator lint_off UNUSEDSIGNAL
+module bba_im_notch_stage_checker
+  import bba_im_pkg::*;
+  import bba_im_notch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          run_i,
+    input mult_result_t  mult_stage_result_i,
+    input ratio_result_t ratio_stage_result_i,
+
+    // Internal state
+    input logic                              cascade,
+    input logic                              adapt_sum,
+    input logic                              power_sum,
+    input logic                              limit,
+    input logic                              decide,
+    input logic                              predict,
+    input logic signed [         AccWidth:0] a_wide_re,
+    input logic signed [         AccWidth:0] a_wide_im,
+    input logic signed [         AccWidth:0] y_wide_re,
+    input logic signed [         AccWidth:0] y_wide_im,
+    input zero_value_t                       zero_q,
+    input logic signed [ProductSumWidth-1:0] predict_sum_re,
+    input logic signed [ProductSumWidth-1:0] predict_sum_im
+);
+
+  logic checker_rst_n;
+
+  assign checker_rst_n = rst_ni;
+
+  function automatic logic fits(logic signed [AccWidth:0] value, int unsigned width);
+    logic signed [AccWidth:0] limit_high;
+    limit_high = (AccWidth + 1)'(1) <<< (width - 1);
+    return (value < limit_high) && (value >= -limit_high);
+  endfunction
+
+  function automatic logic predict_fits(logic signed [ProductSumWidth-1:0] sum);
+    logic signed [ProductSumWidth-1:0] shifted;
+    logic signed [ProductSumWidth-1:0] limit_high;
+    shifted    = sum >>> PredictShift;
+    limit_high = ProductSumWidth'(1) <<< (AccWidth - 1);
+    return (shifted < limit_high) && (shifted >= -limit_high);
+  endfunction
+
+  // ===========================================================================
+  // Widths of a, y and p
+  // ===========================================================================
+  a_a_width :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) cascade |-> fits(
+      a_wide_re, AccWidth
+  ) && fits(
+      a_wide_im, AccWidth
+  ));
+
+  a_y_width :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) cascade |-> fits(
+      y_wide_re, StageWidth
+  ) && fits(
+      y_wide_im, StageWidth
+  ));
+
+  a_p_width :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) predict |-> predict_fits(
+      predict_sum_re
+  ) && predict_fits(
+      predict_sum_im
+  ));
+
+  // ===========================================================================
+  // Zero limit
+  // ===========================================================================
+  logic [ZeroPowerWidth-1:0] zero_power;
+
+  assign zero_power = ZeroPowerWidth'(zero_q.re * zero_q.re) + ZeroPowerWidth'(zero_q.im * zero_q.im);
+
+  a_zero_inside :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) zero_power <= ZeroPowerLimit);
+
+  // ===========================================================================
+  // Products arrive on the stage's own steps
+  // ===========================================================================
+  a_products_present :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      adapt_sum || power_sum || limit || predict |-> mult_stage_result_i.valid);
+
+  a_ratio_present :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      decide |-> ratio_stage_result_i.valid);
+
+  a_steps_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      cascade || adapt_sum || power_sum || limit || decide || predict |-> run_i);
+
+endmodule
