@@ -118,6 +118,7 @@ class Stage:
         self.cfg = cfg
         self.exact_step = exact_step
         self.shrink = 1.0 - 2.0 ** -shrink_shift
+        self.adapt = True
         self.initial()
 
     def initial(self):
@@ -153,8 +154,9 @@ class Stage:
             level = math.floor(self.aa)
             e = level.bit_length() - 1 if level else 0
             mu = 2.0 ** -max(cfg.step + e, ZERO_FRAC)
-        zc = self.z + mu * g
-        self.z = zc if abs(zc) <= 1.0 else self.z * self.shrink
+        if self.adapt:
+            zc = self.z + mu * g
+            self.z = zc if abs(zc) <= 1.0 else self.z * self.shrink
 
         # averages and engagement
         alpha = 2.0 ** -cfg.average

@@ -512,6 +512,7 @@ class ImModel:
     # Port calls
     # -------------------------------------------------------------------------
     def sample(self, cycle, i, q):
+        cycle, i, q = int(cycle), int(i), int(q)
         _check(i, INPUT_MIN, INPUT_MAX, "input I")
         _check(q, INPUT_MIN, INPUT_MAX, "input Q")
         if self._arrival_cycle is not None and cycle <= self._arrival_cycle:
@@ -543,6 +544,7 @@ class ImModel:
         self._fifo.append(record)
 
     def apb(self, cycle, write, addr, data=0, strobe=0xF):
+        cycle, addr, data, strobe = int(cycle), int(addr), int(data), int(strobe)
         if self._apb_cycle is not None and cycle <= self._apb_cycle:
             raise ValueError(f"second APB transfer at or before cycle {self._apb_cycle}")
         _check(addr, 0, 0x3FF, "paddr")
@@ -579,7 +581,7 @@ class ImModel:
         return 0, False
 
     def advance(self, cycle):
-        self._run_to(cycle)
+        self._run_to(int(cycle))
 
     # -------------------------------------------------------------------------
     # Registers
@@ -682,6 +684,8 @@ class ImModel:
             self._last_sweep = sweep
             record.sweep = sweep
             record.output = sweep + LATENCY_CYCLES
+            if record.output - record.arrival > LIFETIME_CYCLES:
+                raise ModelError(f"sample at {record.arrival} leaves at {record.output}")
             self._enter(record)
             self._delay.append(record)
 

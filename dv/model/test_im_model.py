@@ -826,3 +826,51 @@ def test_tone_notched_and_float_model_agrees():
     response = fm.notch_response(zeros[0, -1], 6, [TONE_FREQUENCY, TONE_FREQUENCY + 0.25])
     assert abs(response[0]) < 0.1
     assert abs(abs(response[1]) - 1.0) < 0.1
+
+
+# =============================================================================
+# Float model
+# =============================================================================
+def pulse_stream(count, rng):
+    """Noise of 100 per part with Gaussian pulse pairs every 2,000 samples."""
+    n = np.arange(count)
+    envelope = np.zeros(count)
+    for start in range(500, count, 2000):
+        for centre in (start, start + 196):
+            envelope += 3000.0 * np.exp(-0.5 * ((n - centre) / 24.0) ** 2)
+    signal = envelope * np.exp(2j * np.pi * 0.05 * n)
+    return fm.quantize_input(signal, rng, 100.0)
+
+
+def test_float_blanker_agrees_with_bit_exact_flags():
+    rng = np.random.default_rng(7)
+    i, q = pulse_stream(12000, rng)
+    bench = Bench()
+    bench.write(im.BLANK_CTRL, blank_ctrl(enable=1, floor_shift=8, run_limit=8, pre=3))
+    bench.write(im.BLANK_POST, 8)
+    bench.commit()
+    bench.stream(zip(i.tolist(), q.tolist()))
+    exact = np.array([record.blank for record in finish(bench)])
+
+    cfg = fm.BlankerSettings(enable=True, floor_shift=8, run_limit=8, pre=3, post=8, factor=8.0)
+    result = fm.blanker(i, q, cfg)
+    assert exact.sum() > 500
+    assert np.mean(exact != result.blank) < 0.002
+
+    # the floor starts at zero, so the first run reaches the limit and suspends
+    assert result.suspended[256] and not result.suspended[255]
+    assert result.suspended.sum() == 4 << 8
+
+
+def test_float_stage_follows_its_frequency_response():
+    zero = 0.98 * np.exp(2j * np.pi * 0.2)
+    stage = fm.Stage(fm.StageSettings(mode=fm.MODE_ON, width=5, zero=zero))
+    stage.adapt = False
+    for probe in (0.2, 0.21, 0.31, -0.4):
+        stage.initial()
+        signal = fm.tone(3000, probe, 500.0)
+        output = [stage.step(complex(value)) for value in signal]
+        measured = np.sqrt(fm.tone_power(output, probe, 1000) / fm.tone_power(signal, probe, 1000))
+        expected = abs(fm.notch_response(zero, 5, probe))
+        assert abs(measured - expected) < 1e-6 + 1e-3 * expected
+    assert abs(fm.notch_response(zero / 0.98, 5, 0.2)) < 1e-12
