@@ -108,7 +108,7 @@ module bba_im_control_staging
                                         FloorShiftMin, FloorShiftMax) && field_in_range(
             setup_merged[BlankRunLimitLsb+:ShiftFieldWidth], RunLimitMin, RunLimitMax);
       end
-      WordBlankThreshold: setup_in_range = setup_merged[FactorWidth-1:0] >= FactorWidth'(FactorMin);
+      WordBlankThreshold: setup_in_range = setup_merged[FactorWidth-1:0] >= FactorMin;
       WordAgcCtrl: begin
         setup_in_range = field_in_range(setup_merged[AgcWindowLsb+:ShiftFieldWidth], AgcWindowMin,
                                         AgcWindowMax) && field_in_range(
@@ -135,8 +135,8 @@ module bba_im_control_staging
         );
       end
       if (apb_setup_word_i == notch_word_of(stage, NotchRatio)) begin
-        setup_in_range = setup_merged[NotchEngageLsb+:RatioWidth] >= RatioWidth'(RatioMin)
-                         && setup_merged[NotchReleaseLsb+:RatioWidth] >= RatioWidth'(RatioMin);
+        setup_in_range = setup_merged[NotchEngageLsb+:RatioWidth] >= RatioMin
+                         && setup_merged[NotchReleaseLsb+:RatioWidth] >= RatioMin;
       end
     end
   end
