@@ -157,6 +157,18 @@ def test_lost_set_and_cleared_in_one_cycle_stays_set():
     assert model.irq_changes == [(111, True), (115, False)]
 
 
+def test_irq_follows_enable_and_status():
+    model = im.ImModel()
+    for cycle in (100, 101, 102, 103, 104):
+        model.sample(cycle, 1, 1)
+    assert model.apb(150, True, im.IRQ_ENABLE, im.IRQ_ALL) == (0, False)
+    assert model.apb(160, True, im.IRQ_ENABLE, im.IRQ_WINDOW, strobe=0b0010) == (0, False)
+    assert model.apb(162, False, im.IRQ_ENABLE) == (im.IRQ_ALL & 0xFF, False)
+    assert model.apb(170, True, im.IRQ_ENABLE, 0) == (0, False)
+    model.advance(300)
+    assert model.irq_changes == [(151, True), (171, False)]
+
+
 # =============================================================================
 # Commit, lockout and restarts
 # =============================================================================
@@ -208,6 +220,21 @@ def test_restart_set_from_bits_and_off_to_on():
 
     records = finish(bench)
     assert [record.restart for record in records] == [0b11011, 0b10000, 0]
+
+
+def test_restart_set_skips_lost_and_same_cycle_samples():
+    model = im.ImModel()
+    model.apb(0, True, im.RESTART, 0b00101)
+    for cycle in (100, 101, 102, 103):
+        model.sample(cycle, 1, 1)
+    model.sample(110, 1, 1)
+    assert model.apb(110, True, im.COMMIT, 1) == (0, False)
+    model.sample(111, 1, 1)
+    model.sample(130, 1, 1)
+    model.advance(1000)
+    assert model.lost == 2
+    assert [(record.arrival, record.restart, record.lost_count) for record in model.records] == [
+        (100, 0, 0), (101, 0, 0), (102, 0, 0), (103, 0, 0), (130, 0b00101, 2)]
 
 
 def test_restart_loads_seed_and_off_stage_holds_it():
@@ -596,6 +623,25 @@ def test_stage_through_the_block():
     assert [record.out for record in records] == [(6, 0), (-1, 6)]
 
 
+def test_engagement_reaches_status_and_irq_after_output():
+    bench = Bench()
+    bench.write(im.notch_ctrl(2), notch_ctrl(im.MODE_AUTO, average=4))
+    bench.write(im.IRQ_ENABLE, im.IRQ_ALL)
+    bench.commit()
+    signal = fm.tone(400, 0.2, 1500.0)
+    first = bench.queue(zip(np.round(signal.real).astype(int).tolist(), np.round(signal.imag).astype(int).tolist()))
+    bench.play(bench.cycle)
+    bench.model.advance(bench.cycle + 2 * LATENCY)
+    records = bench.model.records
+    changed = [n for n, record in enumerate(records) if record.change]
+
+    # no decision before the warm count reaches 4 x 2^4
+    assert changed and changed[0] >= 63
+    assert records[changed[0]].change == 1 << 2
+    assert records[changed[0]].engaged[2]
+    assert bench.model.irq_changes[0] == (output_cycle(first, changed[0]) + 1, True)
+
+
 # =============================================================================
 # Requantizer and AGC
 # =============================================================================
@@ -769,6 +815,22 @@ def test_publish_miss_and_clear_order():
         (end(3) + 1, False),
         (end(4) + 1, True),
     ]
+
+
+def test_lower_window_ends_at_next_sample():
+    bench = Bench()
+    bench.write(im.MON_CTRL, 11)
+    bench.commit()
+    first = bench.queue([(3, 4)] * 1600)
+    bench.cycle = first + SWEEP * 1500
+    bench.write(im.MON_CTRL, 10)
+    bench.commit()
+    bench.cycle = first + SWEEP * 1600
+    finish(bench)
+    windows = bench.model.windows
+    assert len(windows) == 1
+    assert windows[0]["cycle"] == output_cycle(first, 1501)
+    assert windows[0]["snapshot"]["MON_IN_POWER_LO"] == 25 * 1502
 
 
 def test_monitor_counts_lost_and_clips():
