@@ -103,9 +103,10 @@ module bba_im_ingress
   // Monitor window
   // ===========================================================================
   // Taken as reached at or past 2^W, so a commit that shortens the window ends
-  // the running one at the next sample.
+  // the running one at the next sample. The count is compared before its
+  // increment to keep the adder off the path.
   assign window_shift = control_units_banks_i[control_ingress_bank_i].mon_window;
-  assign window_end   = window_count_q + 1'b1 >= (WindowCountOne << window_shift);
+  assign window_end   = window_count_q >= (WindowCountOne << window_shift) - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
