@@ -133,8 +133,9 @@ module bba_im_control_checker
   // ===========================================================================
   // Slave response
   // ===========================================================================
+  // Gated by the sampled reset, so the edge that releases it is not checked
   property ready_out_of_reset_p;
-    @(posedge clk_i) disable iff (!rst_ni) pready_o;
+    @(posedge clk_i) rst_ni |-> pready_o;
   endproperty
   assert property (ready_out_of_reset_p)
   else $error("control: wait state");
