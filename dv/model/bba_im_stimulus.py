@@ -3,6 +3,7 @@
 # =============================================================================
 
 import math
+import os
 from dataclasses import dataclass, field
 from typing import Dict, Iterable, List, Optional, Sequence, Tuple
 
@@ -461,6 +462,7 @@ class Transfer:
     addr: int
     data: int = 0
     strobe: int = 0xF
+    expect_error: Optional[bool] = None
 
     def as_tuple(self):
         return (self.cycle, self.write, self.addr, self.data, self.strobe)
@@ -487,7 +489,7 @@ def play(model, arrival_list, transfers: Sequence[Transfer] = (), end: Optional[
     events = [(arrival[0], 0, position) for position, arrival in enumerate(arrival_list)]
     events += [(transfer.cycle, 1, position) for position, transfer in enumerate(transfers)]
     events.sort()
-    answers = [None] * len(transfers)
+    answers: List[Optional[tuple]] = [None] * len(transfers)
     for cycle, kind, position in events:
         if kind == 0:
             _, part_i, part_q = arrival_list[position]
@@ -501,6 +503,76 @@ def play(model, arrival_list, transfers: Sequence[Transfer] = (), end: Optional[
         end = last + LATENCY_CYCLES + FIFO_DEPTH * SWEEP_CYCLES + SWEEP_CYCLES
     model.advance(end)
     return answers
+
+
+def heavy() -> bool:
+    """Statistical runs at full length, outside CI."""
+    return os.environ.get("BBA_IM_HEAVY", "0") not in ("", "0")
+
+
+def size(sizes: Dict[str, Tuple[int, int]], name: str) -> int:
+    return sizes[name][1 if heavy() else 0]
+
+
+@dataclass
+class Case:
+    """Arrivals and transfers in cycles from R0, with the scene they came from."""
+    arrivals: List[Tuple[int, int, int]]
+    transfers: List[Transfer] = field(default_factory=list)
+    scene: Optional[Scene] = None
+    rendered: Optional[Rendered] = None
+
+    def first_free_cycle(self, spacing: int = 2) -> int:
+        """The first access cycle after every queued transfer."""
+        return max([transfer.cycle for transfer in self.transfers] + [-spacing]) + spacing
+
+
+def dry_run(case: Case, model_class, end: Optional[int] = None):
+    """The case on a model alone; returns the model and the answers of the transfers."""
+    model = model_class()
+    answers = play(model, case.arrivals, case.transfers, end)
+    return model, answers
+
+
+async def run_case(env, case: Case):
+    """Queue a case on the harness from its R0, run it out and compare with the model.
+    Returns the harness accesses in the order of the case's transfers."""
+    r0 = env.r0
+    accesses = []
+    for transfer in sorted(case.transfers, key=lambda item: item.cycle):
+        if transfer.write:
+            access = env.write(transfer.addr, transfer.data, transfer.strobe, cycle=r0 + transfer.cycle,
+                               expect_error=transfer.expect_error)
+        else:
+            access = env.read(transfer.addr, cycle=r0 + transfer.cycle, expect_error=transfer.expect_error)
+        accesses.append(access)
+    env.play([(r0 + cycle, part_i, part_q) for cycle, part_i, part_q in case.arrivals])
+    await env.drain()
+    env.finish()
+    return accesses
+
+
+def expected_sweeps(cycles: Sequence[int]) -> List[Optional[int]]:
+    """Sweep cycle of every arrival by the FIFO rule, None for a lost one.
+    A sweep starting in S takes the oldest sample that arrived before S, and a
+    sample meeting FIFO_DEPTH waiting samples is lost."""
+    result: List[Optional[int]] = []
+    waiting: List[int] = []
+    next_sweep = 0
+    for position, cycle in enumerate(cycles):
+        while next_sweep <= cycle:
+            if waiting:
+                result[waiting.pop(0)] = next_sweep
+            next_sweep += SWEEP_CYCLES
+        if len(waiting) >= FIFO_DEPTH:
+            result.append(None)
+        else:
+            result.append(-1)
+            waiting.append(position)
+    while waiting:
+        result[waiting.pop(0)] = next_sweep
+        next_sweep += SWEEP_CYCLES
+    return result
 
 
 def drain_cycle(arrival_list, transfers: Sequence[Transfer] = ()) -> int:

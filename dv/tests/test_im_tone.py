@@ -1,0 +1,192 @@
+# =============================================================================
+# test_im_tone.py : one tone cancelled by one notch stage
+# =============================================================================
+
+import math
+
+import cocotb
+import numpy as np
+
+import bba_im_stimulus as st
+from bba_im_env import ImEnv
+from bba_im_model import ImModel
+
+SIZES = {
+    #                ci      heavy
+    "samples":     (8192,   16 * st.SAMPLES_PER_MS),
+}
+
+NOISE_SIGMA = 8.0
+LEVEL_DB = 40.0
+ENGAGE_BOUND = 4096
+SUPPRESSION_DB = -30.0
+ZERO_BOUND_HZ = 10e3
+LOSS_BOUND_DB = 2.0
+OFF_LOSS_DB = 8.0
+
+# Reset notch settings
+WIDTH = 6
+STEP = 6
+
+PROGRAM_START = 4
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+def tone_scene(offset_hz: float, seed: int, count: int) -> st.Scene:
+    signal = st.Bpsk(st.random_code(1023, seed), cn0_dbhz=45.0, offset_hz=1500.0, code_phase=17.25)
+    return st.Scene(count=count, noise_sigma=NOISE_SIGMA, signal=signal,
+                    tones=[st.Tone(LEVEL_DB, offset_hz, phase=0.1 * seed)], seed=seed)
+
+
+def tone_settings(mode: int, zero=(0, 0)) -> st.Settings:
+    settings = st.Settings(gain=st.gain_fields(2.83 / NOISE_SIGMA))
+    stage = settings.stages[0]
+    stage.mode, stage.width, stage.step = mode, WIDTH, STEP
+    stage.zero_real, stage.zero_imag = zero
+    return settings
+
+
+def tone_case(scene: st.Scene, settings: st.Settings, without=()) -> st.Case:
+    rendered = scene.render(without)
+    transfers = st.program(settings, PROGRAM_START)
+    first = transfers[-1].cycle + 2
+    arrival_list = st.arrivals(st.regular_cycles(scene.count, start=first), rendered.i, rendered.q)
+    return st.Case(arrival_list, transfers, scene, rendered)
+
+
+# =============================================================================
+# Measurements
+# =============================================================================
+def stage_output(records, stage: int) -> np.ndarray:
+    return np.array([complex(*record.stage_out[stage]) for record in records])
+
+
+def first_engaged(records, stage: int):
+    for number, record in enumerate(records):
+        if record.engaged[stage]:
+            return number
+    return None
+
+
+def residual_db(records, scene: st.Scene, stage: int, start: int) -> float:
+    values = stage_output(records[start:], stage)
+    return st.tone_residual_db(values, np.arange(start, len(records)), scene.tones[0], scene.noise_sigma)
+
+
+def output_values(records) -> np.ndarray:
+    return np.array([complex(*record.out) for record in records])
+
+
+def paired_loss_db(records, reference_records, scene: st.Scene, start: int) -> float:
+    """Post-correlation SNR loss of whole milliseconds from sample start on."""
+    blocks = (len(records) - start) // st.SAMPLES_PER_MS
+    stop = start + blocks * st.SAMPLES_PER_MS
+    numbers = np.arange(start, stop)
+    return st.snr_loss_db(output_values(records[start:stop]), output_values(reference_records[start:stop]),
+                          numbers, scene.signal)
+
+
+def check_tone(env: ImEnv, case: st.Case, label: str, expect_engaged_by: int):
+    records = env.model.records
+    board = env.board
+    count = case.scene.count
+    board.expect(len(records) == count, f"{label}: {len(records)} samples out of {count}")
+
+    engaged = first_engaged(records, 0)
+    env.log.info(f"{label}: stage 0 engaged after sample {engaged}")
+    board.expect(engaged is not None and engaged < expect_engaged_by,
+                 f"{label}: stage 0 engaged after sample {engaged}, bound {expect_engaged_by}")
+    board.expect(all(record.engaged[0] for record in records[(engaged or 0) + 1:]),
+                 f"{label}: stage 0 released after engaging")
+
+    # tone at the stage output over the second half
+    start = count // 2
+    residual = residual_db(records, case.scene, 0, start)
+    env.log.info(f"{label}: tone {residual:.1f} dB at the stage output")
+    board.expect(residual <= SUPPRESSION_DB, f"{label}: tone {residual:.1f} dB at the stage output, "
+                 f"bound {SUPPRESSION_DB} dB")
+
+    zero = records[-1].zero[0]
+    error_hz = st.zero_offset_hz(*zero) - case.scene.tones[0].offset_hz
+    env.log.info(f"{label}: zero {error_hz:+.0f} Hz from the tone, |z| {math.hypot(*zero) / 2 ** 22:.5f}")
+    board.expect(abs(error_hz) <= ZERO_BOUND_HZ, f"{label}: zero {error_hz:+.0f} Hz from the tone")
+    return records
+
+
+def check_loss(env: ImEnv, case: st.Case, settings: st.Settings, label: str):
+    """Paired SNR loss against the same noise and signal with no tone, at the heavy size."""
+    count = case.scene.count
+    if count < 2 * st.SAMPLES_PER_MS:
+        env.log.info(f"{label}: SNR loss needs whole milliseconds after engagement, heavy size only")
+        return
+    reference, _ = st.dry_run(tone_case(case.scene, settings, without=("tones",)), ImModel)
+    loss = paired_loss_db(env.model.records, reference.records, case.scene, st.SAMPLES_PER_MS)
+    env.log.info(f"{label}: post-correlation SNR loss {loss:.2f} dB")
+    env.board.expect(loss <= LOSS_BOUND_DB, f"{label}: SNR loss {loss:.2f} dB, bound {LOSS_BOUND_DB} dB")
+
+    off, _ = st.dry_run(tone_case(case.scene, tone_settings(st.MODE_OFF)), ImModel)
+    off_loss = paired_loss_db(off.records, reference.records, case.scene, st.SAMPLES_PER_MS)
+    env.log.info(f"{label}: SNR loss {off_loss:.2f} dB with the stages OFF")
+    env.board.expect(off_loss > OFF_LOSS_DB, f"{label}: SNR loss {off_loss:.2f} dB with the stages OFF, "
+                     f"{OFF_LOSS_DB} dB or more expected")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+async def start(dut) -> ImEnv:
+    env = ImEnv(dut)
+    await env.start()
+    return env
+
+
+async def auto_tone(env: ImEnv, offset_hz: float, seed: int):
+    count = st.size(SIZES, "samples")
+    settings = tone_settings(st.MODE_AUTO)
+    case = tone_case(tone_scene(offset_hz, seed, count), settings)
+    await st.run_case(env, case)
+    label = f"AUTO at {offset_hz / 1e6:+.2f} MHz"
+    check_tone(env, case, label, ENGAGE_BOUND)
+    check_loss(env, case, settings, label)
+    env.board.fail_if_any()
+
+
+@cocotb.test()
+async def tone_above_carrier(dut):
+    """A tone 40 dB above the noise at +2.5 MHz, stage 0 in AUTO from z = 0."""
+    await auto_tone(await start(dut), 2.5e6, seed=1)
+
+
+@cocotb.test()
+async def tone_below_carrier(dut):
+    """A tone 40 dB above the noise at -4.75 MHz, stage 0 in AUTO from z = 0."""
+    await auto_tone(await start(dut), -4.75e6, seed=2)
+
+
+async def seeded_tone(env: ImEnv):
+    count = st.size(SIZES, "samples")
+    offset = 1.2e6
+    settings = tone_settings(st.MODE_ON, st.zero_fields(offset))
+    case = tone_case(tone_scene(offset, 3, count), settings)
+    await st.run_case(env, case)
+
+    # ON outputs y from the first sample, so the tone is down before any
+    # decision once the pole has charged, beta^n falling below -50 dB by then
+    records = env.model.records
+    settle = 6 << settings.stages[0].width
+    first_decision = 4 << settings.stages[0].average
+    early = residual_db(records[:first_decision], case.scene, 0, settle)
+    env.log.info(f"ON: tone {early:.1f} dB at the stage output over samples {settle} to {first_decision - 1}")
+    env.board.expect(early <= SUPPRESSION_DB, f"ON: tone {early:.1f} dB before the first engagement "
+                     f"decision, bound {SUPPRESSION_DB} dB")
+    check_tone(env, case, "ON", first_decision)
+    env.board.fail_if_any()
+
+
+@cocotb.test()
+async def tone_on_from_seeded_zero(dut):
+    """Stage 0 ON from a zero seeded at a tone at +1.2 MHz: the tone is down
+    from the first samples, and the engagement follows at its first decision."""
+    await seeded_tone(await start(dut))
