@@ -211,3 +211,57 @@ current, flips the current bank and starts the 576-cycle lockout counter,
 all at the end of its access cycle. The restart set is formed from
 ``RESTART`` and from the modes of the old current bank and the staging
 registers.
+
+Notch schedule
+==============
+
+The notch bank counts phases from the cycle in which a sample enters it
+(phase 0, ``NotchEntryCycle`` after the sweep start). Stage k runs step j of
+its own pipeline in phase j + k, so each stage follows the one before it by
+one cycle and the four stages take their multiplier slots in turn. Every step
+of a sample ends by phase 21, and the output register and the snapshot are
+loaded at the end of phase 23, so the bank holds one sample at a time and
+needs no state forwarding between samples.
+
+The steps of one stage are listed below. The multiplier products of a step
+issued in step j are read in step j + 3, and the ratio result in step j + 4.
+
+==== ========================================================== ==================
+Step Action                                                     Multiplier
+==== ========================================================== ==================
+1    initial state on a restart or in OFF, fdiv(p, 2^b),
+     p - fdiv(p, 2^b) and the step shift s
+2    a, y and the stage output, passed to the next stage
+3    a' becomes a                                               y x conj(a')
+6    g summed from the products
+7    fdiv(2g, 2^s), clamped                                     \|x\|^2, \|y\|^2
+8    candidate zc
+10   \|x\|^2 and \|y\|^2 summed
+11   Ax and Ay, low half                                        \|zc\|^2, \|a\|^2
+12   Ax, Ay and the warm count written
+13   ratio product issued (E, or R when engaged)                ratio multiplier
+14   z written (zc, or the inward move), \|a\|^2 summed
+15   Aa, low half                                               z x a'
+16   Aa written
+17   engagement decided and written
+18   p of the next sample written
+==== ========================================================== ==================
+
+The slot owners of the shared complex multiplier in each phase of the sweep
+are given below. Phases 0 to 2 and 19 to 23 are free.
+
+========= ================== ========= =====================
+Phases    Products           Stages    Ratio multiplier
+========= ================== ========= =====================
+3 to 6    y x conj(a')       0 to 3
+7 to 10   \|x\|^2, \|y\|^2   0 to 3
+11 to 14  \|zc\|^2, \|a\|^2  0 to 3
+13 to 16                               stages 0 to 3
+15 to 18  z x a'             0 to 3
+========= ================== ========= =====================
+
+A restart or an OFF stage takes the initial state at the end of step 1.
+Step 1 reads p and Aa before that write, so it uses zero for both when the
+sample restarts the stage. The filter product z x a' is formed for the next
+sample in every mode, since it depends only on the stage's own state, and it
+is zero after an initial state because a' is then zero.
