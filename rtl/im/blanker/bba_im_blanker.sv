@@ -17,7 +17,6 @@ module bba_im_blanker
 
   logic                         entry_line_write;
   blank_sample_t                entry_line_sample;
-  logic                         entry_line_markable;
   logic                         entry_line_mark;
   logic          [PreWidth-1:0] entry_line_pre;
 
@@ -31,7 +30,6 @@ module bba_im_blanker
       .control_units_banks_i  (control_units_banks_i),
       .entry_line_write_o     (entry_line_write),
       .entry_line_sample_o    (entry_line_sample),
-      .entry_line_markable_o  (entry_line_markable),
       .entry_line_mark_o      (entry_line_mark),
       .entry_line_pre_o       (entry_line_pre),
       .blanker_monitor_floor_o(blanker_monitor_floor_o)
@@ -46,7 +44,6 @@ module bba_im_blanker
       .ingress_line_slot_i   (ingress_blanker_sweep_i.slot),
       .entry_line_write_i    (entry_line_write),
       .entry_line_sample_i   (entry_line_sample),
-      .entry_line_markable_i (entry_line_markable),
       .entry_line_mark_i     (entry_line_mark),
       .entry_line_pre_i      (entry_line_pre),
       .blanker_notch_sample_o(blanker_notch_sample_o)

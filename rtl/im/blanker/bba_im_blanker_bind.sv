@@ -9,7 +9,6 @@ bind bba_im_blanker bba_im_blanker_checker u_blanker_checker (
     .control_units_banks_i  (control_units_banks_i),
     .entry_line_write       (entry_line_write),
     .entry_line_sample      (entry_line_sample),
-    .entry_line_markable    (entry_line_markable),
     .entry_line_mark        (entry_line_mark),
     .entry_line_pre         (entry_line_pre),
     .floor_q                (u_entry.floor_q),

@@ -13,7 +13,6 @@ module bba_im_blanker_checker
 
     input logic                         entry_line_write,
     input blank_sample_t                entry_line_sample,
-    input logic                         entry_line_markable,
     input logic                         entry_line_mark,
     input logic          [PreWidth-1:0] entry_line_pre,
 
@@ -186,8 +185,8 @@ module bba_im_blanker_checker
   a_suspended_not_blanked :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
       entry_line_write && entry_line_sample.suspended |->
-      !entry_line_sample.blank && !entry_line_markable)
-  else $error("suspended sample blanked or markable at entry");
+      !entry_line_sample.blank)
+  else $error("suspended sample blanked at entry");
 
   a_suspended_state :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)

@@ -13,7 +13,6 @@ module bba_im_blanker_entry
 
     output logic                           entry_line_write_o,
     output blank_sample_t                  entry_line_sample_o,
-    output logic                           entry_line_markable_o,
     output logic                           entry_line_mark_o,
     output logic          [  PreWidth-1:0] entry_line_pre_o,
     output logic          [PowerWidth-1:0] blanker_monitor_floor_o
@@ -187,7 +186,6 @@ module bba_im_blanker_entry
     logic blank;
     logic suspended;
     logic suspension_start;
-    logic markable;
     logic mark;
     logic update;
   } decision_t;
@@ -211,7 +209,6 @@ module bba_im_blanker_entry
     decision.mark             = normal && cfg_q.enable && exceeded_q;
     decision.suspended        = suspended_q && !suspension_ends;
     decision.suspension_start = decision.suspended && suspend_count_q == '0;
-    decision.markable         = normal;
     decision.update           = !decision.blank;
   end
 
@@ -317,7 +314,6 @@ module bba_im_blanker_entry
           i: sweep.i,
           q: sweep.q
       };
-  assign entry_line_markable_o = decision_q.markable;
   assign entry_line_mark_o = commit && decision_q.mark;
   assign entry_line_pre_o = cfg_q.pre;
   assign blanker_monitor_floor_o = floor_level_q;

@@ -12,7 +12,6 @@ module bba_im_delay_line
 
     input logic                         entry_line_write_i,
     input blank_sample_t                entry_line_sample_i,
-    input logic                         entry_line_markable_i,
     input logic                         entry_line_mark_i,
     input logic          [PreWidth-1:0] entry_line_pre_i,
 
@@ -30,7 +29,6 @@ module bba_im_delay_line
   typedef struct packed {
     logic valid;
     logic blank;
-    logic markable;
     logic suspended;
     logic suspension_start;
   } line_flags_t;
@@ -54,7 +52,6 @@ module bba_im_delay_line
   assign written_flags = '{
           valid: entry_line_sample_i.valid,
           blank: entry_line_sample_i.blank,
-          markable: entry_line_markable_i,
           suspended: entry_line_sample_i.suspended,
           suspension_start: entry_line_sample_i.suspension_start
       };
@@ -66,11 +63,13 @@ module bba_im_delay_line
           q: entry_line_sample_i.q
       };
 
-  // Marks reach the PRE sweeps before the exceeding sample
+  // Marks reach the samples of the PRE sweeps before the exceeding sample,
+  // except those taken during a suspension
   always_comb begin
     mark = '0;
     for (int unsigned k = 1; k < DelaySweeps; k++) begin
-      mark[k] = entry_line_mark_i && k <= 32'(entry_line_pre_i) && flags_q[k].markable;
+      mark[k] = entry_line_mark_i && k <= 32'(entry_line_pre_i) && flags_q[k].valid &&
+          !flags_q[k].suspended;
     end
   end
 
