@@ -270,8 +270,8 @@ Register            Bits    Field             Reset     Meaning
 ``NOTCH_CTRL[k]``   7:4     ``WIDTH``         6         b, pole factor 1 - 2^-b, 2 to 8
 ``NOTCH_CTRL[k]``   11:8    ``STEP``          6         m, adaptation step 2^-m, 1 to 15
 ``NOTCH_CTRL[k]``   20:16   ``AVERAGE``       8         t, power average time constant 2^t, 4 to 16
-``NOTCH_RATIO[k]``  15:0    ``ENGAGE``        0x0400    8 fractional bits, 0x0100 to 0xFFFF
-``NOTCH_RATIO[k]``  31:16   ``RELEASE``       0x0200    8 fractional bits, 0x0100 to 0xFFFF
+``NOTCH_RATIO[k]``  15:0    ``ENGAGE``        0x0180    8 fractional bits, 0x0100 to 0xFFFF
+``NOTCH_RATIO[k]``  31:16   ``RELEASE``       0x0140    8 fractional bits, 0x0100 to 0xFFFF
 ``NOTCH_ZERO[k]``   15:0    ``REAL``          0         signed, 14 fractional bits
 ``NOTCH_ZERO[k]``   31:16   ``IMAG``          0         signed, 14 fractional bits
 ``MON_INDEX``       31:0    ``INDEX``         0         number of the published window
@@ -415,7 +415,8 @@ blanked at entry brings it to 2^l or more, with l the ``RUN_LIMIT`` of that
 sample's bank, the run count returns to zero, the post-blanking window closes and the
 blanker becomes suspended from the next sample on.
 
-A suspended sample is never blanked and updates the floor. The suspension
+A suspended sample is never blanked and updates the floor, whatever the
+``ENABLE`` of its bank. The suspension
 counts its samples. A suspended sample for which that count, before this
 sample, is at least 4 x 2^f, and which does not exceed, ends the suspension.
 That sample is handled as a normal sample (it is not blanked, since it does
@@ -501,8 +502,14 @@ every mode, so the requantizer input of a blanked sample is zero. An
 engagement or release takes effect from the next sample, and sets bit k of
 ``IRQ_STATUS.CHANGE`` at the end of cycle O(n) of the sample n that decided
 it in step 8. A restart or the OFF mode clears the engagement without
-setting ``CHANGE``. The engagement is kept and decided in ON as well, where it changes only
-the status.
+setting ``CHANGE``. The engagement is kept and decided in ON as well, where
+it changes only the status.
+
+The reset ratios engage a stage at an input-to-output power ratio of 1.5
+and release it below 1.25. A stage that cancels one of two equal tones sees
+a ratio of 2, so each of several comparable tones engages its own stage,
+while on noise alone a notch passes slightly more power than it takes and
+the ratio stays near 1.
 
 Sizing
 ~~~~~~
