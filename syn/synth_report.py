@@ -262,19 +262,26 @@ def read_unit_netlist(path, units, macros):
 # Cells of each unit come from a second run whose netlist names every cell by
 # its unit. That run must hold the same flops and macros in every unit as the
 # netlist under report, or its grouping does not describe this netlist.
-def add_unit_cells(path, results, units, macros, table):
+# With merged allowed, a unit may hold more flops in that run than in the
+# netlist under report, where flops that duplicate a value across a unit
+# border are merged into one. It may never hold fewer.
+def add_unit_cells(path, results, units, macros, table, merged_allowed=False):
     counts = read_unit_netlist(path, units, macros)
     total = int(read_results(results)["cells"])
     counted = sum(row[0] for row in counts.values())
     if counted != total:
         raise ReportError(f"{path}: {counted} cells, its results say {total}")
+    merged = {}
     for name, (cells, flops, macro_count) in counts.items():
         unit = table[name]
-        if (flops, macro_count) != (unit.flops, unit.macros):
+        flops_match = flops == unit.flops or (merged_allowed and flops > unit.flops)
+        if not flops_match or macro_count != unit.macros:
             raise ReportError(f"{path}: {name} holds {flops} flops and {macro_count} macros, "
                               f"against {unit.flops} and {unit.macros} in the netlist under report")
+        if flops != unit.flops:
+            merged[name] = flops - unit.flops
         unit.cells = cells
-    return total
+    return total, merged
 
 
 # =============================================================================
@@ -294,6 +301,8 @@ def main():
     parser.add_argument("--netlist", help="count flops and macros of each unit")
     parser.add_argument("--unit-netlist", help="netlist of a run with the unit borders kept, to count the cells of each unit")
     parser.add_argument("--unit-results", help="results of that run")
+    parser.add_argument("--merged-flops", action="store_true",
+                        help="accept units of that run that hold flops merged across borders in the netlist under report")
     parser.add_argument("--expect-macros", type=int)
     parser.add_argument("--top", type=int, default=10)
     args = parser.parse_args()
@@ -312,10 +321,12 @@ def main():
         if args.netlist:
             counted = read_netlist(args.netlist, args.units, args.macro, units)
         unit_total = None
+        merged = {}
         if args.unit_netlist:
             if not (args.netlist and args.unit_results):
                 raise ReportError("--unit-netlist needs --netlist and --unit-results")
-            unit_total = add_unit_cells(args.unit_netlist, args.unit_results, args.units, args.macro, units)
+            unit_total, merged = add_unit_cells(args.unit_netlist, args.unit_results, args.units,
+                                                args.macro, units, args.merged_flops)
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -370,6 +381,9 @@ def main():
         print(f"  across them. It has {unit_total} cells, {unit_total - total:+d} against the netlist above, and the")
         print("  same flops and macros in every unit. The top row holds the reset synchronizer and")
         print("  the cells that the run leaves outside every unit.")
+        if merged:
+            listed = ", ".join(f"{name} {count}" for name, count in merged.items())
+            print(f"  The exception is flops that the netlist above merges across unit borders: {listed}.")
     print()
 
     # Failing paths
