@@ -1,5 +1,5 @@
 # =============================================================================
-# synth.mk : gatesyn synthesis of both builds for ASAP7
+# synth.mk : gatesyn synthesis of every build for ASAP7
 # =============================================================================
 
 # =============================================================================
@@ -46,15 +46,25 @@ SYNTH_TRK_UNITS     ?= u_ingress u_code_store u_channel u_correlator u_loop u_re
 SYNTH_TRK_MACROS    := fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_TRK_MACRO_USE ?= 16
 
+# Interference-mitigation front end, with the same two runs as the tracking
+# bank. No array of the block reaches a macro, so the macros that the script
+# loads by default must stay unused.
+SYNTH_IM_TOP        ?= bba_im_top
+SYNTH_IM_F          ?= rtl/im/bba_im_rtl.f
+SYNTH_IM_SDC        ?= syn/bba_im_top.sdc
+SYNTH_IM_UNITS      ?= u_ingress u_blanker u_notch u_requant u_monitor u_control
+SYNTH_IM_MACROS     := fakeram7_256x256 fakeram_256x64
+SYNTH_IM_MACRO_USE  ?= 0
+
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: synth synth-default synth-stripped synth-trk
+.PHONY: synth synth-default synth-stripped synth-trk synth-im
 
 # Every build takes SYNTH_THREADS cores, so they run one after the other
 .NOTPARALLEL: synth
 
-synth: synth-default synth-stripped synth-trk
+synth: synth-default synth-stripped synth-trk synth-im
 
 synth-default synth-stripped: synth-%:
 	@test -d $(SYNTH_PLATFORM)/lib/NLDM || \
@@ -112,6 +122,40 @@ synth-trk:
 	  $(addprefix --macro ,$(SYNTH_TRK_MACROS)) --expect-macros $(SYNTH_TRK_MACRO_USE) \
 	  > $(SYNTH_DIR)/trk/summary.txt; status=$$?; cat $(SYNTH_DIR)/trk/summary.txt; exit $$status
 
+synth-im:
+	@test -d $(SYNTH_PLATFORM)/lib/NLDM || \
+	  { echo "synth: no ASAP7 platform at '$(SYNTH_PLATFORM)' (set FLOW_HOME)"; exit 1; }
+	rm -rf $(SYNTH_DIR)/im
+	mkdir -p $(SYNTH_DIR)/im
+	@echo "synth-im: log in $(SYNTH_DIR)/im/synth.log"
+	@start=$$(date +%s); \
+	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_IM_TOP) -filelist $(SYNTH_IM_F) -sdc $(SYNTH_IM_SDC) \
+	  -out $(SYNTH_DIR)/im -platform $(SYNTH_PLATFORM) \
+	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
+	  -units "$(SYNTH_IM_UNITS)" \
+	  > $(SYNTH_DIR)/im/synth.log 2>&1; \
+	status=$$?; echo "synth-im: $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/im/synth.log; exit 1; fi
+	@echo "synth-im: unit run, log in $(SYNTH_DIR)/im/units/synth.log"
+	@mkdir -p $(SYNTH_DIR)/im/units
+	@start=$$(date +%s); \
+	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_IM_TOP) -filelist $(SYNTH_IM_F) -sdc $(SYNTH_IM_SDC) \
+	  -out $(SYNTH_DIR)/im/units -platform $(SYNTH_PLATFORM) \
+	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
+	  -units "$(SYNTH_IM_UNITS)" -keep_units 1 \
+	  > $(SYNTH_DIR)/im/units/synth.log 2>&1; \
+	status=$$?; echo "synth-im: unit run $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/im/units/synth.log; exit 1; fi
+	@$(PYTHON) syn/synth_report.py --label "$(SYNTH_IM_TOP)" \
+	  --results $(SYNTH_DIR)/im/results.txt --estimate $(SYNTH_DIR)/im/estimate.txt \
+	  --cells $(SYNTH_DIR)/im/cells.txt \
+	  --endpoints $(SYNTH_DIR)/im/endpoints.txt --paths $(SYNTH_DIR)/im/paths.txt \
+	  --unit-paths $(SYNTH_DIR)/im/unit_paths.txt --units $(SYNTH_IM_UNITS) \
+	  --netlist $(SYNTH_DIR)/im/netlist.v \
+	  --unit-netlist $(SYNTH_DIR)/im/units/netlist.v --unit-results $(SYNTH_DIR)/im/units/results.txt \
+	  --merged-flops $(addprefix --macro ,$(SYNTH_IM_MACROS)) --expect-macros $(SYNTH_IM_MACRO_USE) \
+	  > $(SYNTH_DIR)/im/summary.txt; status=$$?; cat $(SYNTH_DIR)/im/summary.txt; exit $$status
+
 # A netlist older than the RTL, the SDC or this script is made anew, for the
 # layout and gate-level targets that read it
 SYNTH_SOURCES    := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f) $(SYNTH_SDC) $(SYNTH_TCL)
@@ -121,3 +165,6 @@ $(SYNTH_DIR)/%/netlist.v: $(SYNTH_SOURCES)
 
 # The tracking units sit one folder deeper than the pattern above reaches
 $(SYNTH_DIR)/trk/netlist.v: $(wildcard rtl/trk/*/*.sv rtl/trk/*/*.f)
+
+# So do the front end units, and the front end has its own constraints
+$(SYNTH_DIR)/im/netlist.v: $(wildcard rtl/im/*/*.sv rtl/im/*/*.f) $(SYNTH_IM_SDC)
