@@ -158,8 +158,8 @@ package bba_im_control_pkg;
       width: 4'd6,
       step: 4'd6,
       average: 5'd8,
-      engage: 16'h0400,
-      release_ratio: 16'h0200,
+      engage: 16'h0180,
+      release_ratio: 16'h0140,
       zero_i: '0,
       zero_q: '0
   };
