@@ -130,6 +130,7 @@ package bba_im_control_pkg;
   localparam int unsigned MonWindowFieldWidth = ShiftFieldWidth;
   localparam int unsigned AgcLevelMin = 1;
   localparam int unsigned NotchStepMin = 1;
+  localparam logic [ModeWidth-1:0] ModeUnused = 2'd3;
 
   // A seed zero may lie on the unit circle, |z0|^2 <= 2^28 at 14 fraction bits
   localparam int unsigned SeedSquareWidth = 2 * SeedWidth;

@@ -100,43 +100,64 @@ module bba_im_control_staging
       staging_word(staging_q, restart_q, apb_setup_word_i), apb_wdata_i, apb_mask_i
   );
 
+  // Field checks, each read at the field's place in its own register
+  logic floor_shift_ok;
+  logic run_limit_ok;
+  logic factor_ok;
+  logic agc_window_ok;
+  logic agc_step_ok;
+  logic agc_level_ok;
+  logic mon_window_ok;
+  logic mode_ok;
+  logic width_ok;
+  logic step_ok;
+  logic average_ok;
+  logic ratios_ok;
+
+  assign floor_shift_ok = field_in_range(
+      setup_merged[BlankFloorShiftLsb+:ShiftFieldWidth], FloorShiftMin, FloorShiftMax
+  );
+  assign run_limit_ok = field_in_range(
+      setup_merged[BlankRunLimitLsb+:ShiftFieldWidth], RunLimitMin, RunLimitMax
+  );
+  assign factor_ok = setup_merged[FactorWidth-1:0] >= FactorMin;
+  assign agc_window_ok = field_in_range(
+      setup_merged[AgcWindowLsb+:ShiftFieldWidth], AgcWindowMin, AgcWindowMax
+  );
+  assign agc_step_ok = field_in_range(
+      ShiftFieldWidth'(setup_merged[AgcStepLsb+:AgcStepWidth]), AgcStepMin, AgcStepMax
+  );
+  assign agc_level_ok = setup_merged[AgcLevelLsb+:LevelWidth] >= LevelWidth'(AgcLevelMin);
+  assign mon_window_ok = field_in_range(
+      setup_merged[MonWindowFieldWidth-1:0], MonWindowMin, MonWindowMax
+  );
+  assign mode_ok = setup_merged[NotchModeLsb+:ModeWidth] != ModeUnused;
+  assign width_ok = field_in_range(
+      ShiftFieldWidth'(setup_merged[NotchWidthLsb+:WidthFieldWidth]), NotchWidthMin, NotchWidthMax
+  );
+  assign step_ok = setup_merged[NotchStepLsb+:StepFieldWidth] >= StepFieldWidth'(NotchStepMin);
+  assign average_ok = field_in_range(
+      setup_merged[NotchAverageLsb+:ShiftFieldWidth], AverageMin, AverageMax
+  );
+  assign ratios_ok = setup_merged[NotchEngageLsb+:RatioWidth] >= RatioMin
+                     && setup_merged[NotchReleaseLsb+:RatioWidth] >= RatioMin;
+
   always_comb begin
-    setup_in_range = 1'b1;
     case (apb_setup_word_i)
-      WordBlankCtrl: begin
-        setup_in_range = field_in_range(setup_merged[BlankFloorShiftLsb+:ShiftFieldWidth],
-                                        FloorShiftMin, FloorShiftMax) && field_in_range(
-            setup_merged[BlankRunLimitLsb+:ShiftFieldWidth], RunLimitMin, RunLimitMax);
-      end
-      WordBlankThreshold: setup_in_range = setup_merged[FactorWidth-1:0] >= FactorMin;
-      WordAgcCtrl: begin
-        setup_in_range = field_in_range(setup_merged[AgcWindowLsb+:ShiftFieldWidth], AgcWindowMin,
-                                        AgcWindowMax) && field_in_range(
-            ShiftFieldWidth'(setup_merged[AgcStepLsb+:AgcStepWidth]), AgcStepMin, AgcStepMax) &&
-            setup_merged[AgcLevelLsb+:LevelWidth] >= LevelWidth'(AgcLevelMin);
-      end
+      WordBlankCtrl: setup_in_range = floor_shift_ok && run_limit_ok;
+      WordBlankThreshold: setup_in_range = factor_ok;
+      WordAgcCtrl: setup_in_range = agc_window_ok && agc_step_ok && agc_level_ok;
       WordGain, WordGainMin, WordGainMax: setup_in_range = gain_in_range(setup_merged);
-      WordMonCtrl: begin
-        setup_in_range =
-            field_in_range(setup_merged[MonWindowFieldWidth-1:0], MonWindowMin, MonWindowMax);
-      end
-      default: ;
+      WordMonCtrl: setup_in_range = mon_window_ok;
+      default: setup_in_range = 1'b1;
     endcase
 
     for (int unsigned stage = 0; stage < StageCount; stage++) begin
       if (apb_setup_word_i == notch_word_of(stage, NotchCtrl)) begin
-        setup_in_range = setup_merged[NotchModeLsb+:ModeWidth] != 2'd3 && field_in_range(
-          ShiftFieldWidth'(setup_merged[NotchWidthLsb+:WidthFieldWidth]),
-          NotchWidthMin,
-          NotchWidthMax
-        ) && setup_merged[NotchStepLsb+:StepFieldWidth] >= StepFieldWidth'(NotchStepMin) &&
-            field_in_range(
-          setup_merged[NotchAverageLsb+:ShiftFieldWidth], AverageMin, AverageMax
-        );
+        setup_in_range = mode_ok && width_ok && step_ok && average_ok;
       end
       if (apb_setup_word_i == notch_word_of(stage, NotchRatio)) begin
-        setup_in_range = setup_merged[NotchEngageLsb+:RatioWidth] >= RatioMin
-                         && setup_merged[NotchReleaseLsb+:RatioWidth] >= RatioMin;
+        setup_in_range = ratios_ok;
       end
     end
   end
