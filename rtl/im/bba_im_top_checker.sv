@@ -18,7 +18,7 @@ module bba_im_top_checker
     input logic [OutputWidth-1:0] sample_q_o,
     input logic                   irq_o,
 
-    input sweep_t ingress_blanker_sweep
+    input logic sweep_start
 );
 
   localparam logic [OutputWidth-1:0] OutputMin = OutputWidth'(-OutputMax);
@@ -71,9 +71,6 @@ module bba_im_top_checker
   // A shift register of sweep starts with a sample, cleared by reset, so the
   // output valid of every cycle is predicted exactly.
   logic [LatencyCycles-1:0] accepted_q;
-  logic                     sweep_start;
-
-  assign sweep_start = ingress_blanker_sweep.valid && ingress_blanker_sweep.slot == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
