@@ -102,6 +102,9 @@ module bba_im_control_status
   end
 
   assign status_irq_status_o = irq_status_q;
-  assign irq_o               = irq_q;
+
+  // Gated by the reset as well, so the output is low in reset from a random
+  // start state, before the first clock edge clears the flop
+  assign irq_o = rst_ni && irq_q;
 
 endmodule
