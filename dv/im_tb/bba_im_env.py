@@ -83,6 +83,7 @@ from typing import List, Optional
 
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from bba_im_model import ImModel
 
@@ -283,10 +284,15 @@ class ImEnv:
         """Reset the block and return R0, with a new model for it."""
         if self.epochs:
             raise TestbenchError("start called twice in one test")
+        # Some simulators run the test before the harness's initial blocks
+        if get_sim_time("ns") < 1:
+            await Timer(1, unit="ns")
         now = self.cycle()
         if self.refill_task is None:
             self.refill_task = cocotb.start_soon(self._refill())
-        if int(self.dut.in_reset.value):
+        # The reset state is unknown only at time 0, which is in reset too
+        level = self.dut.in_reset.value
+        if not level.is_resolvable or int(level):
             release = now + low_cycles
             self.dut.reset_release_cycle.value = release
         else:
