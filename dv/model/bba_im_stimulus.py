@@ -447,6 +447,9 @@ class Settings:
         return words
 
 
+RESTART_AGC = 1 << 4
+
+
 def restart_word(stages: Iterable[int] = (), agc: bool = False) -> int:
     return sum(1 << stage for stage in stages) | (int(agc) << 4)
 
@@ -481,6 +484,21 @@ def program(settings: Settings, start: int, restart: int = 0, spacing: int = 2,
     if commit:
         transfers.append(Transfer(cycle, True, REG_COMMIT, 1))
     return transfers
+
+
+def update(words: Sequence[Tuple[int, int]], start: int, spacing: int = 2, restart: int = 0) -> List[Transfer]:
+    """Writes of some staging registers from cycle start, then COMMIT."""
+    transfers = [Transfer(start + spacing * index, True, addr, data) for index, (addr, data) in enumerate(words)]
+    cycle = start + spacing * len(transfers)
+    if restart:
+        transfers.append(Transfer(cycle, True, REG_RESTART, restart))
+        cycle += spacing
+    transfers.append(Transfer(cycle, True, REG_COMMIT, 1))
+    return transfers
+
+
+def word_of(settings: Settings, addr: int) -> Tuple[int, int]:
+    return addr, dict(settings.words())[addr]
 
 
 def play(model, arrival_list, transfers: Sequence[Transfer] = (), end: Optional[int] = None):

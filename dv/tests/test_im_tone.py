@@ -50,7 +50,7 @@ def tone_settings(mode: int, zero=(0, 0)) -> st.Settings:
 
 def tone_case(scene: st.Scene, settings: st.Settings, without=()) -> st.Case:
     rendered = scene.render(without)
-    transfers = st.program(settings, PROGRAM_START)
+    transfers = st.program(settings, PROGRAM_START, restart=st.RESTART_AGC)
     first = transfers[-1].cycle + 2
     arrival_list = st.arrivals(st.regular_cycles(scene.count, start=first), rendered.i, rendered.q)
     return st.Case(arrival_list, transfers, scene, rendered)

@@ -46,7 +46,7 @@ def tones_case(tones, stages: int, count: int, seed: int, noise_sigma: float, wi
         stage.mode, stage.width, stage.step = st.MODE_AUTO, WIDTH, STEP
         stage.engage, stage.release = ENGAGE, RELEASE
     rendered = scene.render(without)
-    transfers = st.program(settings, PROGRAM_START)
+    transfers = st.program(settings, PROGRAM_START, restart=st.RESTART_AGC)
     first = transfers[-1].cycle + 2
     arrival_list = st.arrivals(st.regular_cycles(count, start=first), rendered.i, rendered.q)
     return st.Case(arrival_list, transfers, scene, rendered)
