@@ -282,7 +282,8 @@ class Record:
     ``suspended`` (handled in a suspension), ``suspension_start``,
     ``pulse_start``, ``floor`` (16 fractional bits, after the sample).
     Notch: ``stage_out`` (four (re, im) stage outputs), ``zero`` (four (zr, zi)
-    after the sample), ``engaged`` (four bools after it), ``change`` (mask).
+    after the sample, 22 fractional bits), ``engaged`` (four bools after it),
+    ``change`` (mask of stages that engaged or released).
     Requantizer: ``v`` (re, im), ``out`` (i, q), ``out_clips``, ``gain``
     ((M, G) after the sample), ``agc_limit``, ``agc_limit_event``.
     """
@@ -777,9 +778,9 @@ class ImModel:
                 if change:
                     change_mask |= 1 << k
             stage_out.append((xr, xi))
-        record.stage_out = stage_out
-        record.zero = [(stage.zr, stage.zi) for stage in self._stages]
-        record.engaged = [stage.engaged for stage in self._stages]
+        record.stage_out = tuple(stage_out)
+        record.zero = tuple((stage.zr, stage.zi) for stage in self._stages)
+        record.engaged = tuple(stage.engaged for stage in self._stages)
         record.change = change_mask
         record.v = (xr, xi)
 
