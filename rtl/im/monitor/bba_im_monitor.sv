@@ -54,10 +54,9 @@ module bba_im_monitor
   assign discard     = window_end && control_monitor_done_i;
   assign pulse_start = sample.blank && !previous_blank_q;
 
-  // Each sum takes one add in the output cycle. The widest, the 64-bit
-  // requantizer power sum, adds a 36-bit value and only carries into its
-  // upper bits, which fits the cycle, so the published sum includes the
-  // window's last sample without a second step.
+  // Every sum takes its sample in one add in the output cycle, so a publish
+  // holds the window's last sample. The 64-bit sum adds 36 bits and only
+  // carries into the rest, which fits the cycle.
   always_comb begin
     next_window.in_power    = window_q.in_power + InPowerSumWidth'(sample.in_power);
     next_window.rq_power    = window_q.rq_power + RqPowerSumWidth'(sample.rq_power);

@@ -6,17 +6,17 @@ module bba_im_agc
   import bba_im_pkg::*;
 #(
     localparam int unsigned PartCount = 2,
-    localparam int unsigned LevelMagWidth = OutputWidth - 1
+    localparam int unsigned RoundedWidth = OutputWidth - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input agc_cfg_t                                    requant_agc_cfg_i,
-    input logic                                        requant_agc_restart_i,
-    input logic                                        requant_agc_blank_i,
-    input gain_t                                       requant_agc_gain_i,
-    input logic                                        requant_agc_count_i,
-    input logic     [PartCount-1:0][LevelMagWidth-1:0] requant_agc_magnitude_i,
+    input agc_cfg_t                                   requant_agc_cfg_i,
+    input logic                                       requant_agc_restart_i,
+    input logic                                       requant_agc_blank_i,
+    input gain_t                                      requant_agc_gain_i,
+    input logic                                       requant_agc_count_i,
+    input logic     [PartCount-1:0][RoundedWidth-1:0] requant_agc_magnitude_i,
 
     output gain_t agc_requant_gain_o,
     output gain_t agc_requant_next_gain_o,

@@ -27,10 +27,10 @@ module bba_im_requant
   localparam int unsigned ProductWidth = MagnitudeWidth + MantissaWidth - 1;
   localparam int unsigned ScaledWidth = ProductWidth + 1;
   localparam int unsigned SquareWidth = 2 * StageWidth;
-  localparam int unsigned LevelMagWidth = OutputWidth - 1;
-  localparam int unsigned LevelSquareWidth = 2 * LevelMagWidth;
-  localparam logic [LevelMagWidth-1:0] LevelMax = LevelMagWidth'(OutputMax);
-  localparam logic [3:0] RoundedClip = 4'hF;
+  localparam int unsigned RoundedWidth = OutputWidth - 1;
+  localparam int unsigned RoundedSquareWidth = 2 * RoundedWidth;
+  localparam logic [RoundedWidth-1:0] RoundedMax = RoundedWidth'(OutputMax);
+  localparam logic [3:0] ClipThreshold = 4'hF;
 
   // Side values of the sample in flight
   typedef struct packed {
@@ -44,40 +44,40 @@ module bba_im_requant
     gain_t                 gain;
   } held_t;
 
-  agc_cfg_t                                               entry_agc;
-  gain_t                                                  entry_gain;
-  agc_cfg_t                                               sample_agc;
+  agc_cfg_t                                                 entry_agc;
+  gain_t                                                    entry_gain;
+  agc_cfg_t                                                 sample_agc;
 
-  logic                                                   valid_s1;
-  logic                                                   valid_s2;
-  logic                                                   valid_s3;
-  logic                                                   valid_s4;
-  logic                                                   valid_s5;
-  logic                                                   valid_s6;
-  logic                                                   valid_s7;
+  logic                                                     valid_s1;
+  logic                                                     valid_s2;
+  logic                                                     valid_s3;
+  logic                                                     valid_s4;
+  logic                                                     valid_s5;
+  logic                                                     valid_s6;
+  logic                                                     valid_s7;
 
-  held_t                                                  held_q;
-  logic        [     PartCount-1:0][      StageWidth-1:0] value_s1;
-  logic        [     PartCount-1:0][  MagnitudeWidth-1:0] magnitude_s2;
-  logic        [     PartCount-1:0]                       negative_s2;
-  logic        [     PartCount-1:0][     SquareWidth-1:0] square_s2;
-  logic        [     PartCount-1:0][    PartialWidth-1:0] partial_low_s3;
-  logic        [     PartCount-1:0][    PartialWidth-1:0] partial_high_s3;
-  logic        [  RqPowerWidth-1:0]                       rq_power_s3;
-  logic        [     PartCount-1:0][    ProductWidth-1:0] product_s4;
-  logic        [     PartCount-1:0][   LevelMagWidth-1:0] rounded_s5;
-  logic        [     PartCount-1:0]                       clip_s5;
-  logic        [     PartCount-1:0][LevelSquareWidth-1:0] rounded_square;
-  logic        [     PartCount-1:0][     OutputWidth-1:0] output_s6;
-  logic        [ OutPowerWidth-1:0]                       out_power_s6;
-  logic        [ClipCountWidth-1:0]                       out_clips_s6;
+  held_t                                                    held_q;
+  logic        [     PartCount-1:0][        StageWidth-1:0] value_s1;
+  logic        [     PartCount-1:0][    MagnitudeWidth-1:0] magnitude_s2;
+  logic        [     PartCount-1:0]                         negative_s2;
+  logic        [     PartCount-1:0][       SquareWidth-1:0] square_s2;
+  logic        [     PartCount-1:0][      PartialWidth-1:0] partial_low_s3;
+  logic        [     PartCount-1:0][      PartialWidth-1:0] partial_high_s3;
+  logic        [  RqPowerWidth-1:0]                         rq_power_s3;
+  logic        [     PartCount-1:0][      ProductWidth-1:0] product_s4;
+  logic        [     PartCount-1:0][      RoundedWidth-1:0] rounded_s5;
+  logic        [     PartCount-1:0]                         clip_s5;
+  logic        [     PartCount-1:0][RoundedSquareWidth-1:0] rounded_square;
+  logic        [     PartCount-1:0][       OutputWidth-1:0] output_s6;
+  logic        [ OutPowerWidth-1:0]                         out_power_s6;
+  logic        [ClipCountWidth-1:0]                         out_clips_s6;
 
-  gain_t                                                  agc_requant_gain;
-  gain_t                                                  agc_requant_next_gain;
-  logic                                                   agc_requant_limit;
-  logic                                                   agc_requant_limit_event;
+  gain_t                                                    agc_requant_gain;
+  gain_t                                                    agc_requant_next_gain;
+  logic                                                     agc_requant_limit;
+  logic                                                     agc_requant_limit_event;
 
-  out_sample_t                                            monitor_sample;
+  out_sample_t                                              monitor_sample;
 
   // ===========================================================================
   // Gain select and entry register
@@ -131,12 +131,12 @@ module bba_im_requant
   // Magnitude, product and rounding per part
   // ===========================================================================
   for (genvar part = 0; part < PartCount; part++) begin : g_part
-    logic signed [   StageWidth-1:0] value;
-    logic signed [  SquareWidth-1:0] square;
-    logic        [  ScaledWidth-1:0] scaled;
-    logic        [  ScaledWidth-1:0] shifted;
-    logic        [LevelMagWidth-1:0] rounded;
-    logic                            clip;
+    logic signed [  StageWidth-1:0] value;
+    logic signed [ SquareWidth-1:0] square;
+    logic        [ ScaledWidth-1:0] scaled;
+    logic        [ ScaledWidth-1:0] shifted;
+    logic        [RoundedWidth-1:0] rounded;
+    logic                           clip;
 
     assign value  = value_s1[part];
     assign square = value * value;
@@ -172,13 +172,13 @@ module bba_im_requant
     // exceeds 7 exactly when t is 15 or more.
     assign scaled  = {product_s4[part], 1'b0};
     assign shifted = scaled >> held_q.gain.shift;
-    assign clip    = (|shifted[ScaledWidth-1:4]) || (shifted[3:0] == RoundedClip);
-    assign rounded = shifted[3:1] + LevelMagWidth'(shifted[0]);
+    assign clip    = (|shifted[ScaledWidth-1:4]) || (shifted[3:0] == ClipThreshold);
+    assign rounded = shifted[3:1] + RoundedWidth'(shifted[0]);
 
     always_ff @(posedge clk_i) begin
       if (valid_s4) begin
         clip_s5[part]    <= clip;
-        rounded_s5[part] <= clip ? LevelMax : rounded;
+        rounded_s5[part] <= clip ? RoundedMax : rounded;
       end
     end
 
