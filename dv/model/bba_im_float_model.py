@@ -42,8 +42,8 @@ class StageSettings:
     width: int = 6
     step: int = 6
     average: int = 8
-    engage: float = 4.0
-    release: float = 2.0
+    engage: float = 1.5
+    release: float = 1.25
     zero: complex = 0j
 
 

@@ -135,7 +135,7 @@ STAGING = {
 }
 for _k in range(STAGE_COUNT):
     STAGING[notch_ctrl(_k)] = (0x00080660, 0x001F0FF3)
-    STAGING[notch_ratio(_k)] = (0x02000400, 0xFFFFFFFF)
+    STAGING[notch_ratio(_k)] = (0x01400180, 0xFFFFFFFF)
     STAGING[notch_zero(_k)] = (0x00000000, 0xFFFFFFFF)
 
 # read-only snapshot registers, by offset

@@ -268,7 +268,7 @@ def test_reset_values_and_id():
     assert bench.read(im.MON_CTRL) == 16
     for k in range(4):
         assert bench.read(im.notch_ctrl(k)) == NOTCH_CTRL_RESET
-        assert bench.read(im.notch_ratio(k)) == 0x0200_0400
+        assert bench.read(im.notch_ratio(k)) == 0x0140_0180
     assert bench.read(im.COMMIT) == 0
 
 
