@@ -484,6 +484,21 @@ def test_suspension_by_hand():
     assert records[256].floor == 400 << 12
 
 
+def test_suspension_runs_on_after_blanking_is_turned_off():
+    bench = Bench()
+    absolute_blanker(bench, run_limit=8)
+    quiet, loud = (1, 0), (20, 0)
+    first = bench.queue([loud] * 319 + [quiet, quiet, loud, quiet])
+    bench.cycle = first + SWEEP * 280
+    bench.write(im.BLANK_CTRL, blank_ctrl(enable=0, absolute=1, floor_shift=4, run_limit=8, pre=2))
+    bench.commit()
+    bench.cycle = first + SWEEP * 323
+    records = finish(bench)
+    assert [n for n, record in enumerate(records) if record.suspended] == list(range(256, 320))
+    assert [n for n, record in enumerate(records) if record.blank] == list(range(256))
+    assert records[321].exceeded and not records[321].blank_entry
+
+
 # =============================================================================
 # Notch stage
 # =============================================================================
