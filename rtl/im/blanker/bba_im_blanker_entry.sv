@@ -108,8 +108,8 @@ module bba_im_blanker_entry
   // ===========================================================================
   // Slot 2: power and the low sum of the product
   // ===========================================================================
-  // Bits 23:0 of F x T carry nothing upwards beyond this sum, so only its
-  // bits from 24 on are kept.
+  // F x T is split at bits 16 and 32. Its bits below 24 only feed carries,
+  // so the low sum keeps bits 24 to 48.
   logic [PowerWidth-1:0] power_q;
   logic [LowSumWidth-1:0] sum_high;
   logic [LowSumWidth-QuotientLowBit-1:0] sum_high_q;
@@ -130,8 +130,8 @@ module bba_im_blanker_entry
   // ===========================================================================
   // Slot 3: product top, floor difference and the run and suspension limits
   // ===========================================================================
-  // Only bits 55:24 of F x T matter, because P x 2^24 > F x T exactly when P
-  // is above F x T shifted down by 24. Bits 31:0 need no further add.
+  // Only bits 55:24 of F x T are kept, because P x 2^24 > F x T exactly when
+  // P is above F x T shifted down by 24.
   logic [            QuotientWidth-1:0] quotient_q;
   logic [               DeltaWidth-1:0] delta_q;
   logic                                 run_at_limit_q;
@@ -229,7 +229,7 @@ module bba_im_blanker_entry
     end
   end
 
-  // Suspension and its sample count
+  // Suspension and its sample count, which stops at the largest limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       suspended_q <= 1'b0;
