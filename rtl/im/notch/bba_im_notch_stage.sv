@@ -99,23 +99,25 @@ module bba_im_notch_stage
   // ===========================================================================
   // A restart clears the state at the end of this step, so the prediction and
   // the |a|^2 average that this step reads are masked here.
-  acc_value_t                    predict_used;
-  acc_value_t                    fraction;
-  acc_value_t                    remainder;
-  logic        [AccAvgWidth-1:0] avg_a_used;
-  logic        [ ShiftWidth-1:0] lead;
-  logic signed [ ShiftWidth+1:0] step_sum;
-  acc_value_t                    fraction_q;
-  acc_value_t                    remainder_q;
-  logic        [ ShiftWidth-1:0] step_shift_q;
+  typedef logic signed [ShiftWidth+1:0] step_sum_t;
+
+  acc_value_t                   predict_used;
+  acc_value_t                   shifted;
+  acc_value_t                   pole;
+  logic       [AccAvgWidth-1:0] avg_a_used;
+  logic       [ ShiftWidth-1:0] lead;
+  step_sum_t                    step_sum;
+  acc_value_t                   shifted_q;
+  acc_value_t                   pole_q;
+  logic       [ ShiftWidth-1:0] step_shift_q;
 
   assign predict_used = restart_i ? '0 : predict_q;
-  assign avg_a_used   = restart_i ? '0 : avg_a_q;
+  assign avg_a_used = restart_i ? '0 : avg_a_q;
 
-  assign fraction.re  = predict_used.re >>> cfg_i.width;
-  assign fraction.im  = predict_used.im >>> cfg_i.width;
-  assign remainder.re = predict_used.re - fraction.re;
-  assign remainder.im = predict_used.im - fraction.im;
+  assign shifted.re = predict_used.re >>> cfg_i.width;
+  assign shifted.im = predict_used.im >>> cfg_i.width;
+  assign pole.re = predict_used.re - shifted.re;
+  assign pole.im = predict_used.im - shifted.im;
 
   always_comb begin
     lead = '0;
@@ -126,18 +128,12 @@ module bba_im_notch_stage
     end
   end
 
-  assign step_sum = $signed(
-      {2'b00, lead}
-  ) + $signed(
-      {4'b0000, cfg_i.step}
-  ) - $signed(
-      (ShiftWidth + 2)'(StepBase)
-  );
+  assign step_sum = step_sum_t'(lead) + step_sum_t'(cfg_i.step) - step_sum_t'(StepBase);
 
   always_ff @(posedge clk_i) begin
     if (prepare) begin
-      fraction_q   <= fraction;
-      remainder_q  <= remainder;
+      shifted_q <= shifted;
+      pole_q <= pole;
       step_shift_q <= (step_sum < 0) ? '0 : step_sum[ShiftWidth-1:0];
     end
   end
@@ -161,10 +157,10 @@ module bba_im_notch_stage
 
   assign x = cascade_stage_x_i;
 
-  assign a_wide_re = blank_i ? wide_t'(predict_q.re) : wide_t'(x.re) + wide_t'(remainder_q.re);
-  assign a_wide_im = blank_i ? wide_t'(predict_q.im) : wide_t'(x.im) + wide_t'(remainder_q.im);
-  assign y_wide_re = wide_t'(x.re) - wide_t'(fraction_q.re);
-  assign y_wide_im = wide_t'(x.im) - wide_t'(fraction_q.im);
+  assign a_wide_re = blank_i ? wide_t'(predict_q.re) : wide_t'(x.re) + wide_t'(pole_q.re);
+  assign a_wide_im = blank_i ? wide_t'(predict_q.im) : wide_t'(x.im) + wide_t'(pole_q.im);
+  assign y_wide_re = wide_t'(x.re) - wide_t'(shifted_q.re);
+  assign y_wide_im = wide_t'(x.im) - wide_t'(shifted_q.im);
 
   assign a.re = a_wide_re[AccWidth-1:0];
   assign a.im = a_wide_im[AccWidth-1:0];

@@ -41,11 +41,11 @@ module bba_im_notch_stage_checker
   endfunction
 
   function automatic logic predict_fits(logic signed [ProductSumWidth-1:0] sum);
-    logic signed [ProductSumWidth-1:0] shifted;
+    logic signed [ProductSumWidth-1:0] scaled;
     logic signed [ProductSumWidth-1:0] limit_high;
-    shifted    = sum >>> PredictShift;
+    scaled    = sum >>> PredictShift;
     limit_high = ProductSumWidth'(1) <<< (AccWidth - 1);
-    return (shifted < limit_high) && (shifted >= -limit_high);
+    return (scaled < limit_high) && (scaled >= -limit_high);
   endfunction
 
   // ===========================================================================
