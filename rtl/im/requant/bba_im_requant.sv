@@ -78,6 +78,9 @@ module bba_im_requant
   logic                                                     agc_requant_limit_event;
 
   out_sample_t                                              monitor_sample;
+  logic                                                     port_valid_q;
+  logic        [   OutputWidth-1:0]                         port_i_q;
+  logic        [   OutputWidth-1:0]                         port_q_q;
 
   // ===========================================================================
   // Gain select and entry register
@@ -252,17 +255,23 @@ module bba_im_requant
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      requant_port_valid_o     <= 1'b0;
-      requant_port_i_o         <= '0;
-      requant_port_q_o         <= '0;
+      port_valid_q             <= 1'b0;
+      port_i_q                 <= '0;
+      port_q_q                 <= '0;
       requant_monitor_sample_o <= '0;
-    end else if (valid_s7 || requant_port_valid_o) begin
-      requant_port_valid_o     <= valid_s7;
-      requant_port_i_o         <= valid_s7 ? output_s6[0] : '0;
-      requant_port_q_o         <= valid_s7 ? output_s6[1] : '0;
+    end else if (valid_s7 || port_valid_q) begin
+      port_valid_q             <= valid_s7;
+      port_i_q                 <= valid_s7 ? output_s6[0] : '0;
+      port_q_q                 <= valid_s7 ? output_s6[1] : '0;
       requant_monitor_sample_o <= valid_s7 ? monitor_sample : '0;
     end
   end
+
+  // The reset also gates the port, so that a start state that begins in
+  // reset shows a quiet port before the first edge clears the flops.
+  assign requant_port_valid_o = rst_ni && port_valid_q;
+  assign requant_port_i_o     = rst_ni ? port_i_q : '0;
+  assign requant_port_q_o     = rst_ni ? port_q_q : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{
