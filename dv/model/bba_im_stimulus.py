@@ -395,8 +395,8 @@ class StageSettings:
     width: int = 6
     step: int = 6
     average: int = 8
-    engage: int = 0x0400
-    release: int = 0x0200
+    engage: int = 0x0180
+    release: int = 0x0140
     zero_real: int = 0
     zero_imag: int = 0
 
@@ -565,6 +565,10 @@ async def run_case(env, case: Case):
             access = env.read(transfer.addr, cycle=r0 + transfer.cycle, expect_error=transfer.expect_error)
         accesses.append(access)
     env.play([(r0 + cycle, part_i, part_q) for cycle, part_i, part_q in case.arrivals])
+
+    # the harness gives queued transfers a bounded time to complete, so wait for the last one first
+    if case.transfers:
+        await env.wait_until(r0 + max(transfer.cycle for transfer in case.transfers) + 4)
     await env.drain()
     env.finish()
     return accesses
@@ -591,6 +595,35 @@ def expected_sweeps(cycles: Sequence[int]) -> List[Optional[int]]:
         result[waiting.pop(0)] = next_sweep
         next_sweep += SWEEP_CYCLES
     return result
+
+
+def output_cycles(cycles: Sequence[int]) -> List[Optional[int]]:
+    """Output cycle of every arrival by the FIFO rule, None for a lost one."""
+    return [None if sweep is None else sweep + LATENCY_CYCLES for sweep in expected_sweeps(cycles)]
+
+
+def accepted_commits(cycles: Sequence[int]) -> List[bool]:
+    """Which COMMIT writes with GO set, at these access cycles, the lockout lets through."""
+    result, last = [], None
+    for cycle in cycles:
+        result.append(last is None or cycle - last >= LOCKOUT_CYCLES)
+        if result[-1]:
+            last = cycle
+    return result
+
+
+def bank_errors(records, commit_cycles: Sequence[int]) -> List[int]:
+    """Records whose bank is not the one current at their arrival, given the
+    access cycles of every accepted commit; a sample arriving in a commit's
+    cycle keeps the old bank."""
+    bank, position, wrong = 0, 0, []
+    for number, record in enumerate(records):
+        while position < len(commit_cycles) and commit_cycles[position] < record.arrival:
+            bank ^= 1
+            position += 1
+        if record.bank != bank:
+            wrong.append(number)
+    return wrong
 
 
 def drain_cycle(arrival_list, transfers: Sequence[Transfer] = ()) -> int:

@@ -206,7 +206,7 @@ def test_settings_words_hold_reset_values():
     assert words[st.REG_MON_CTRL] == 16
     for stage in range(4):
         assert words[st.reg_notch_ctrl(stage)] == 0x00080660
-        assert words[st.reg_notch_ratio(stage)] == 0x02000400
+        assert words[st.reg_notch_ratio(stage)] == 0x01400180
         assert words[st.reg_notch_zero(stage)] == 0
 
 

@@ -22,21 +22,8 @@ async def start(dut) -> ImEnv:
     return env
 
 
-def output_cycles(cycles) -> list:
-    """Output cycle of every arrival by the FIFO rule, None for a lost one."""
-    return [None if sweep is None else sweep + st.LATENCY_CYCLES for sweep in st.expected_sweeps(cycles)]
-
-
 def check_banks(env: ImEnv, records, commits, label: str):
-    """Each accepted sample carries the bank current at its arrival: a sample
-    arriving in the access cycle of a commit keeps the old bank."""
-    bank, position, wrong = 0, 0, []
-    for number, record in enumerate(records):
-        while position < len(commits) and commits[position] < record.arrival:
-            bank ^= 1
-            position += 1
-        if record.bank != bank:
-            wrong.append(number)
+    wrong = st.bank_errors(records, commits)
     env.board.expect(not wrong, f"{label}: samples {wrong[:5]} carry the wrong bank")
 
 
@@ -127,7 +114,7 @@ async def window_meetings(env: ImEnv):
     transfers = st.program(settings, PROGRAM_START, restart=st.RESTART_AGC)
     transfers.append(st.Transfer(transfers[-1].cycle + 2, True, st.REG_IRQ_ENABLE, st.IRQ_WINDOW | st.IRQ_MISSED))
     cycles = st.regular_cycles(count, start=transfers[-1].cycle + 2)
-    outputs = output_cycles(cycles)
+    outputs = st.output_cycles(cycles)
 
     def end_of(window):
         return outputs[(window + 1) * size - 1]
@@ -190,7 +177,7 @@ async def commit_at_engagement(env: ImEnv):
     transfers = st.program(settings, PROGRAM_START, restart=st.RESTART_AGC)
     transfers.append(st.Transfer(transfers[-1].cycle + 2, True, st.REG_IRQ_ENABLE, 0xF << st.IRQ_CHANGE_SHIFT))
     cycles = st.regular_cycles(count, start=transfers[-1].cycle + 2)
-    outputs = output_cycles(cycles)
+    outputs = st.output_cycles(cycles)
 
     # the first decision is at sample 4 x 2^t - 1; a commit restarting stage 0
     # lands in its output cycle, and CHANGE is cleared in the next decision's
@@ -236,7 +223,7 @@ async def commit_at_pulse(env: ImEnv):
     on = st.Settings(blank_enable=1, absolute=1, level=level, pre=6, post=40, mon_window=WINDOW)
     transfers = st.program(on, PROGRAM_START, restart=st.RESTART_AGC)
     cycles = st.regular_cycles(count, start=transfers[-1].cycle + 2)
-    outputs = output_cycles(cycles)
+    outputs = st.output_cycles(cycles)
     power = rendered.i.astype(np.int64) ** 2 + rendered.q.astype(np.int64) ** 2
     exceeding = [number for number in range(count) if power[number] > level]
     firsts = [number for number in exceeding if number - 1 not in exceeding]

@@ -128,7 +128,8 @@ def check_loss(env: ImEnv, case: st.Case, settings: st.Settings, label: str):
 
     off, _ = st.dry_run(tone_case(case.scene, tone_settings(st.MODE_OFF)), ImModel)
     off_loss = paired_loss_db(off.records, reference.records, case.scene, st.SAMPLES_PER_MS)
-    env.log.info(f"{label}: SNR loss {off_loss:.2f} dB with the stages OFF")
+    shown = f"{off_loss:.2f} dB" if off_loss < 60.0 else "over 60 dB, no correlation peak left"
+    env.log.info(f"{label}: SNR loss {shown} with the stages OFF")
     env.board.expect(off_loss > OFF_LOSS_DB, f"{label}: SNR loss {off_loss:.2f} dB with the stages OFF, "
                      f"{OFF_LOSS_DB} dB or more expected")
 

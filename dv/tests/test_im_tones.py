@@ -17,18 +17,12 @@ SIZES = {
 }
 
 ZERO_BOUND_HZ = 10e3
-RESPONSE_MARGIN_DB = 3.0
-RESPONSE_FLOOR_DB = -45.0
+RESPONSE_MARGIN_DB = 1.0
+RESPONSE_FLOOR_DB = -50.0
 LOSS_BOUND_DB = 3.0
 WIDTH = 6
 STEP = 6
 PROGRAM_START = 4
-
-# A stage that cancels one of two equal tones halves its output power, so
-# the reset engage ratio of 4 is never reached, and while stage 0 passes x
-# stage 1 adapts to the same tone. Both ratios are set below 2 to avoid that.
-ENGAGE = 0x0180
-RELEASE = 0x0140
 
 TWO_TONES = [st.Tone(35.0, -1.75e6, 0.2), st.Tone(35.0, 1.5e6, 0.7)]
 FOUR_TONES = [st.Tone(38.0, -5.0e6, 0.1), st.Tone(35.0, -2.0e6, 0.4),
@@ -44,7 +38,6 @@ def tones_case(tones, stages: int, count: int, seed: int, noise_sigma: float, wi
     settings = st.Settings(gain=st.gain_fields(2.83 / noise_sigma))
     for stage in settings.stages[:stages]:
         stage.mode, stage.width, stage.step = st.MODE_AUTO, WIDTH, STEP
-        stage.engage, stage.release = ENGAGE, RELEASE
     rendered = scene.render(without)
     transfers = st.program(settings, PROGRAM_START, restart=st.RESTART_AGC)
     first = transfers[-1].cycle + 2
@@ -90,20 +83,21 @@ def check_tones(env: ImEnv, case: st.Case, stages: int, label: str):
     board.expect(sorted(tone for tone, _ in matches) == list(range(len(tones))),
                  f"{label}: the zeros do not cover every tone, {matches}")
 
-    # tones left at the last stage, against a first-order notch at each final zero
+    # tones left at the last stage, against the cascade of first-order notches
+    # at each sample's zeros, averaged as the projection averages
     start = 3 * count // 4
     last = np.array([complex(*record.stage_out[stages - 1]) for record in records[start:]])
+    zeros = np.array([[complex(*record.zero[stage]) / 2 ** 22 for stage in range(stages)]
+                      for record in records[start - 1:count - 1]])
     for tone in tones:
         residual = st.tone_residual_db(last, np.arange(start, count), tone, case.scene.noise_sigma)
-        response = np.prod([abs(fl.notch_response(complex(*zero) / 2 ** 22, WIDTH,
-                                                  tone.offset_hz / st.SAMPLE_RATE_HZ))
-                            for zero in records[-1].zero[:stages]])
-        predicted = 20.0 * np.log10(response)
+        response = np.prod(fl.notch_response(zeros, WIDTH, tone.offset_hz / st.SAMPLE_RATE_HZ), axis=1)
+        predicted = 20.0 * np.log10(abs(np.mean(response)))
         env.log.info(f"{label}: tone at {tone.offset_hz / 1e6:+.2f} MHz {residual:.1f} dB at stage "
-                     f"{stages - 1}, {predicted:.1f} dB by the final zeros")
-        board.expect(residual <= max(predicted, RESPONSE_FLOOR_DB) + RESPONSE_MARGIN_DB,
+                     f"{stages - 1}, {predicted:.1f} dB by the notch responses")
+        board.expect(abs(max(residual, RESPONSE_FLOOR_DB) - max(predicted, RESPONSE_FLOOR_DB)) <= RESPONSE_MARGIN_DB,
                      f"{label}: tone at {tone.offset_hz / 1e6:+.2f} MHz {residual:.1f} dB, "
-                     f"{predicted:.1f} dB by the final zeros")
+                     f"{predicted:.1f} dB by the notch responses")
 
 
 def check_loss(env: ImEnv, case: st.Case, stages: int, label: str):
