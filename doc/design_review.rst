@@ -281,3 +281,104 @@ per channel because an epoch lasts at least 508 samples, 24 updates inside the
 slots of 2,048 chips, and a counter wrap of 262 s against a timestamp window
 of 131 s. The block as built takes 42 cycles per update and 8 pipeline stages
 per channel.
+
+Interference-mitigation front end
+=================================
+
+The plan of the front end was reviewed before design work by a reviewer who
+had only the requirements and the plan. Findings IM-1 to IM-5 and the two
+lesser findings L-1 and L-2 come from that review. The rows after them are
+changes of the specification that the model found while the block was
+built, entered the same way.
+
+.. list-table:: Front end findings
+   :header-rows: 1
+   :widths: 6 38 10 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - IM-1
+     - Blanked samples entered the notch stages as zero. With a tone 40 dB
+       above the noise, the zero on the tone and b = 8, a 128-sample blank
+       lets the filter state decay to 0.61, so after each DME pulse the tone
+       leaks at about -8 dB for a few hundred samples.
+     - wrong result
+     - A blanked sample enters a stage as its own prediction (a = p), with no
+       adaptation and no power update, and leaves as zero.
+     - ``test_im_pulses.pulses_over_engaged_notch``
+   * - IM-2
+     - The delay line advanced per accepted sample, so when the input stops
+       after a dwell's last sample, the last 16 samples stay inside, and a
+       commit during the stop locks out every later commit.
+     - hang
+     - The delay line advances every sweep with empty entries, and the
+       latency is fixed at 416 cycles from the sweep start.
+     - ``test_im_stream.input_stops``,
+       ``test_im_events.stopped_and_bunched_input``
+   * - IM-3
+     - A commit rule built from arrived samples accepts a second commit up to
+       72 cycles early under a standing FIFO backlog and overwrites the bank
+       that the waiting samples still use.
+     - wrong result
+     - Samples live at most 512 cycles from arrival to output, and a commit
+       within 576 cycles of the previous accepted one is refused.
+     - ``test_im_lockout.lockout_bounds``,
+       ``test_im_events.lockout_at_its_bound``
+   * - IM-4
+     - The floor averages only unblanked samples and settles low. Below a
+       threshold factor of 4 it collapses until nearly every sample is
+       blanked.
+     - unmeetable target, hang
+     - The threshold factor is at least 4 (0x0400), and the false-blanking
+       target is stated for f of at least 8 and T from 6 to 8.
+     - ``test_im_blanker.lowest_threshold_and_floor``,
+       ``test_im_regs`` (range refusals)
+   * - IM-5
+     - A suspension that ends at the first non-exceeding sample lasts about
+       10 samples after a 20 dB noise step and moves the floor about 1%, so
+       recovery takes seconds at the largest settings.
+     - hang
+     - A suspension lasts at least 4 x 2^f samples before a non-exceeding
+       sample can end it.
+     - ``test_im_blanker.noise_step_suspension``
+   * - L-1
+     - Averages cleared at a stage start compare 0 with 0, which would engage
+       the stage once.
+     - lesser
+     - No engagement decision before the warm count reaches 4 x 2^t, and
+       both comparisons are strict.
+     - ``test_im_tone``, ``test_im_events.commit_when_a_stage_engages``
+   * - L-2
+     - A stage's output can reach twice its input, so a cascade sized by the
+       input overflows.
+     - lesser
+     - Widths sized from |a| <= max|x| / (1 - beta) and |y| <= 2 max|x| per
+       stage, checked by the model on every value.
+     - ``test_im_limits``
+   * - IM-6
+     - A zero that leaves the unit circle was moved inward by 2^-8 of itself.
+       On a tone the zero runs out to the circle every few tens of samples,
+       so the notch saw-tooths and its depth at the reset settings was about
+       19 dB, short of the 30 dB target. Found by the model.
+     - missed requirement
+     - The inward move is 2^-16 of the zero, which keeps |z| <= 1 and gives
+       over 50 dB on the model.
+     - ``test_im_tone``, ``test_im_limits.zero_limit_inward_move``
+   * - IM-7
+     - With an engage ratio of 4, a stage that cancels one of two equal
+       tones sees a ratio of 2 and never engages, so no stage engages on two
+       comparable tones. Found by the model.
+     - missed requirement
+     - The engage and release ratios reset to 1.5 and 1.25.
+     - ``test_im_tones.two_tones_two_stages``,
+       ``test_im_tones.four_tones_four_stages``
+
+Checks that held
+----------------
+
+The review found 16 of the 24 multiplier slots of a sweep used, a stage loop
+of about 15 cycles with products of about 3 cycles, inside the 24-cycle
+sweep, and one addition per stage on the chain between stages.
