@@ -310,8 +310,8 @@ class ImEnv:
         """Program a reset in mid-stream and return the new R0."""
         if assert_cycle <= self.cycle() + 1:
             raise TestbenchError(f"reset at {assert_cycle} is not ahead of cycle {self.cycle()}")
-        if assert_cycle <= self.epoch.r0:
-            raise TestbenchError("reset programmed before the block left the previous one")
+        if self.cycle() < self.epoch.r0 - 1:
+            raise TestbenchError("reset programmed before the previous one was released")
         if low_cycles < 1:
             raise TestbenchError("reset must hold rst_ni low for a cycle at least")
         release = assert_cycle + low_cycles
@@ -475,6 +475,7 @@ class ImEnv:
             self._refill_apb()
             latest = max([access.cycle or 0 for access in self.queued_accesses] + [0])
             await self.wait_until(max(self.cycle() + 8, min(latest, self.cycle() + 4096)))
+        self._read_capture()
 
     async def drain(self):
         """Run until every played sample has left and every transfer has completed."""

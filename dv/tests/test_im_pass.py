@@ -1,0 +1,148 @@
+# =============================================================================
+# test_im_pass.py : pass-through, bunched input and FIFO overflow
+# =============================================================================
+
+import random
+
+import cocotb
+
+import bba_im_flow as flow
+import bba_im_regs as regs
+from bba_im_env import ImEnv
+
+SWEEP = flow.SWEEP
+
+
+@cocotb.test()
+async def pass_through_defaults(dut):
+    """Reset defaults with the AGC on: every output bit-exact and at S + 416,
+    for a stream that starts in a random slot of the sweep."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(11)
+    count = 1500
+    offset = rng.randrange(SWEEP)
+    sigma = rng.uniform(150, 900)
+    env.log.info(f"{count} samples from slot {offset}, sigma {sigma:.0f}")
+    values = flow.noise(count, sigma, seed=12)
+    first = r0 + 2 * SWEEP + offset
+    env.play_regular(values, first)
+    cycles = [first + SWEEP * index for index in range(count)]
+
+    # Status and count reads while the stream runs
+    for index in range(6):
+        at = first + 4000 * index + rng.randrange(40)
+        flow.read_all(env, [regs.STATUS, regs.SAMPLE_COUNT, regs.IRQ_STATUS], cycle=at)
+
+    await env.drain()
+    env.check()
+    flow.check_latency(env, cycles, "defaults")
+    env.board.expect(len(env.outputs) == count, f"{len(env.outputs)} outputs of {count}")
+    env.board.expect(env.model.lost == 0, f"model lost {env.model.lost}")
+    env.finish()
+
+
+@cocotb.test()
+async def pass_through_manual_gain(dut):
+    """Random manual gain and AGC settings, committed before the stream."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(21)
+    gain = flow.manual_gain(rng)
+    agc = regs.agc_ctrl(auto=0, window=rng.randint(6, 10), step=rng.randint(2, 10),
+                        level=rng.randint(1, 7))
+    env.log.info(f"GAIN 0x{gain:06x}, AGC_CTRL 0x{agc:08x}")
+    flow.commit(env, [(regs.GAIN, gain), (regs.AGC_CTRL, agc)], cycle=r0 + 4)
+    await env.settle()
+
+    count = 600
+    first = env.cycle() + 30 + rng.randrange(SWEEP)
+    env.play_regular(flow.noise(count, rng.uniform(200, 700), seed=22), first)
+    cycles = [first + SWEEP * index for index in range(count)]
+
+    # Back to automatic gain with random AGC settings in mid-stream
+    agc = regs.agc_ctrl(auto=1, window=6, step=rng.randint(2, 6), level=rng.randint(2, 6))
+    flow.commit(env, [(regs.AGC_CTRL, agc)], cycle=first + SWEEP * 300 + rng.randrange(SWEEP))
+    await env.drain()
+    env.check()
+    flow.check_latency(env, cycles, "manual gain")
+    env.finish()
+
+
+@cocotb.test()
+async def bunched_input(dut):
+    """Bursts of one to four samples in consecutive cycles, each burst after
+    the FIFO has emptied: nothing lost, every output at its sweep plus 416."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(31)
+    cycles = []
+    cycle = r0 + 5
+    while len(cycles) < 1000:
+        burst = rng.randint(1, 4)
+        spacing = rng.choice([1, 1, 1, 2, 3])
+        for index in range(burst):
+            cycles.append(cycle + spacing * index)
+        # The last sample of a burst of four is taken within five sweeps
+        cycle += (burst + 1) * SWEEP + rng.randrange(SWEEP)
+    values = flow.noise(len(cycles), 500, seed=32)
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
+    env.board.expect(all(sweep is not None for sweep in flow.ingress(r0, cycles)),
+                     "the bursts lose a sample by the ingress rules")
+
+    env.write(regs.IRQ_ENABLE, regs.IRQ_ALL, cycle=r0 + 3)
+    await env.drain()
+    flow.read_all(env, [regs.IRQ_STATUS, regs.SAMPLE_COUNT, regs.STATUS])
+    await env.settle()
+    env.check()
+    flow.check_latency(env, cycles, "bunched")
+    env.board.expect(env.model.lost == 0, f"model lost {env.model.lost}")
+    env.board.expect(len(env.outputs) == len(cycles), f"{len(env.outputs)} outputs of "
+                     f"{len(cycles)} samples")
+    env.finish()
+
+
+@cocotb.test()
+async def fifo_overflow(dut):
+    """Bursts longer than the FIFO: the lost samples are counted in
+    SAMPLE_COUNT, set LOST and irq_o, and reach MON_LOST of the window."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(41)
+    flow.commit(env, [(regs.MON_CTRL, 10)], cycle=r0 + 2)
+    env.write(regs.IRQ_ENABLE, regs.IRQ_LOST | regs.IRQ_WINDOW)
+    await env.settle()
+
+    # Bursts of five to eight at random spacing, apart enough to empty the FIFO
+    cycles = []
+    cycle = env.cycle() + 20
+    while len(cycles) < 1500:
+        burst = rng.randint(1, 8) if len(cycles) < 1400 else 1
+        for index in range(burst):
+            cycles.append(cycle + index)
+        cycle += (min(burst, 4) + 1) * SWEEP + rng.randrange(SWEEP)
+    sweeps = flow.ingress(r0, cycles)
+    lost = sum(sweep is None for sweep in sweeps)
+    env.log.info(f"{len(cycles)} arrivals, {lost} lost by the ingress rules")
+    values = flow.noise(len(cycles), 400, seed=42)
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
+
+    # Reads of LOST right after the first loss and a clear of it
+    first_lost = cycles[sweeps.index(None)]
+    env.read(regs.IRQ_STATUS, cycle=first_lost)
+    env.read(regs.IRQ_STATUS, cycle=first_lost + 2)
+    env.write(regs.IRQ_STATUS, regs.IRQ_LOST, cycle=first_lost + 4)
+    env.read(regs.IRQ_STATUS, cycle=first_lost + 6)
+
+    await env.drain()
+    flow.read_all(env, [regs.IRQ_STATUS, regs.SAMPLE_COUNT, regs.MON_INDEX, regs.MON_LOST,
+                        regs.MON_IN_POWER_LO, regs.MON_OUT_POWER])
+    await env.settle()
+    env.check()
+    flow.check_latency(env, cycles, "overflow")
+    env.board.expect(env.model.lost == lost, f"model lost {env.model.lost}, ingress rules "
+                     f"{lost}")
+    env.board.expect(len(env.outputs) == len(cycles) - lost, f"{len(env.outputs)} outputs, "
+                     f"{len(cycles) - lost} accepted")
+    env.board.expect(any(level for _, level in env.epoch.irq_changes), "irq_o never rose")
+    env.finish()

@@ -1,0 +1,125 @@
+# =============================================================================
+# test_im_reset.py : reset in mid-stream and the first cycle after it
+# =============================================================================
+
+import random
+
+import cocotb
+
+import bba_im_flow as flow
+import bba_im_regs as regs
+from bba_im_env import ImEnv
+
+SWEEP = flow.SWEEP
+
+
+def settings(rng: random.Random):
+    stage = rng.randrange(regs.STAGE_COUNT)
+    return [(regs.notch_ctrl(stage), flow.random_stage(rng)),
+            (regs.notch_zero(stage), flow.random_zero(rng)),
+            (regs.BLANK_CTRL, regs.blank_ctrl(enable=1, floor_shift=rng.randint(4, 8))),
+            (regs.AGC_CTRL, regs.agc_ctrl(auto=1, window=6, step=rng.randint(2, 6))),
+            (regs.MON_CTRL, 10)]
+
+
+async def reset_in_stream(env: ImEnv, rng: random.Random, low_cycles: int, seed: int):
+    """A stream with a reset in its middle whose R0 is the cycle of an arrival;
+    returns both R0, the arrivals before the reset and from R0 on, and the
+    number of arrivals in the reset."""
+    r0 = env.r0
+    flow.commit(env, settings(rng), cycle=env.cycle() + 4)
+    env.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+    await env.settle()
+
+    # Bunched pairs keep the FIFO busy when the reset comes
+    first = env.cycle() + 20 + rng.randrange(SWEEP)
+    cycles = []
+    for index in range(700):
+        cycles.append(first + SWEEP * index)
+        if index % 7 == 3:
+            cycles.append(first + SWEEP * index + 1 + rng.randrange(5))
+    values = flow.tone(len(cycles), 700, rng.uniform(-0.2, 0.2), 250, seed=seed)
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
+
+    # Reads during the stream, then the reset while samples are inside
+    for index in range(4):
+        flow.read_all(env, [regs.STATUS, regs.IRQ_STATUS, regs.SAMPLE_COUNT],
+                      cycle=first + 1500 * index + 7)
+    target = cycles[300 + rng.randrange(40)]
+    assert_cycle = target - low_cycles - 2
+    await env.settle()
+    new_r0 = env.reset(assert_cycle, low_cycles=low_cycles)
+    env.board.expect(new_r0 == target, f"R0 {new_r0}, planned {target}")
+    env.log.info(f"reset from cycle {assert_cycle}, {low_cycles} cycles low, R0 {new_r0}")
+    before = [cycle for cycle in cycles if cycle < assert_cycle]
+    after = [cycle for cycle in cycles if cycle >= new_r0]
+    inside = len(cycles) - len(before) - len(after)
+    return r0, before, new_r0, after, inside
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    """Reset alone in mid-stream: samples inside are lost, outputs stop at
+    the reset, and the stream after it starts from a block in reset state.
+    A write and an input sample in cycle R0 are both taken."""
+    env = ImEnv(dut)
+    await env.start()
+    rng = random.Random(151)
+    r0, before, new_r0, after, inside = await reset_in_stream(env, rng, rng.randint(1, 12), seed=152)
+
+    # A sample and a write in R0, then every register read back
+    write = env.write(regs.BLANK_POST, 77, cycle=new_r0, expect_error=False)
+    count = env.read(regs.SAMPLE_COUNT, cycle=new_r0 + 2)
+    for address in regs.MAPPED:
+        expect = regs.RESET[address] if address not in (regs.BLANK_POST, regs.SAMPLE_COUNT) \
+            else None
+        env.read(address, expect_data=expect)
+    await env.drain()
+    env.check()
+    env.board.expect(write.done_cycle == new_r0, f"write in R0 completed in cycle "
+                     f"{write.done_cycle}")
+    env.board.expect(count.read_data == len([cycle for cycle in after if cycle < new_r0 + 2]),
+                     f"SAMPLE_COUNT {count.read_data} two cycles after R0")
+    env.board.expect(after and after[0] == new_r0, "no arrival in R0")
+    flow.check_latency(env, after, "after reset")
+    env.finish()
+
+
+@cocotb.test()
+async def reset_long_with_pending_transfer(dut):
+    """A reset held for hundreds of cycles while the master holds a transfer
+    and samples arrive: pready_o stays low, the transfer completes in R0,
+    no sample of the reset is counted, and irq_o is low throughout."""
+    env = ImEnv(dut)
+    await env.start()
+    rng = random.Random(161)
+    r0, before, new_r0, after, inside = await reset_in_stream(env, rng, rng.randint(200, 400), seed=162)
+    env.board.expect(inside > 5, f"{inside} arrivals in the reset")
+
+    # A read set up inside the reset waits for R0
+    pending = env.read(regs.SAMPLE_COUNT, cycle=new_r0 - 50, expect_data=0)
+    env.read(regs.IRQ_STATUS, expect_data=0)
+    env.read(regs.SAMPLE_COUNT)
+    await env.drain()
+    env.check()
+    env.board.expect(pending.done_cycle == new_r0, f"transfer held in reset completed in "
+                     f"cycle {pending.done_cycle}, R0 is {new_r0}")
+    flow.check_latency(env, after, "after long reset")
+    env.finish()
+
+
+@cocotb.test()
+async def back_to_back_resets(dut):
+    """Two resets in a row, the second a cycle after R0 of the first, then a
+    sample and a read in R0 of the second."""
+    env = ImEnv(dut)
+    await env.start()
+    rng = random.Random(171)
+    r0, before, first_r0, after, inside = await reset_in_stream(env, rng, 1, seed=172)
+    await env.wait_until(first_r0 - 1)
+    second_r0 = env.reset(first_r0 + 1, low_cycles=rng.randint(1, 3))
+    env.read(regs.ID, cycle=second_r0, expect_data=regs.ID_VALUE)
+    env.read(regs.SAMPLE_COUNT)
+    await env.drain()
+    env.check()
+    env.finish()

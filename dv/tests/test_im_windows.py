@@ -1,0 +1,136 @@
+# =============================================================================
+# test_im_windows.py : monitor windows, snapshots and the WINDOW handshake
+# =============================================================================
+
+import random
+
+import cocotb
+
+import bba_im_flow as flow
+import bba_im_regs as regs
+from bba_im_env import ImEnv
+
+SWEEP = flow.SWEEP
+WINDOW = 1 << 10
+
+SNAPSHOT = [regs.MON_INDEX, regs.MISSED_COUNT, regs.IRQ_STATUS] + regs.MONITOR[1:]
+
+
+def busy_settings(rng: random.Random):
+    """Blanker, two notch stages and the AGC at random settings."""
+    stages = rng.sample(range(regs.STAGE_COUNT), 2)
+    writes = [(regs.BLANK_CTRL, regs.blank_ctrl(enable=1, floor_shift=rng.randint(4, 8),
+                                                run_limit=rng.randint(8, 9),
+                                                pre=rng.randint(0, 15))),
+              (regs.BLANK_THRESHOLD, rng.randint(0x0600, 0x1800)),
+              (regs.BLANK_POST, rng.randint(0, 20)),
+              (regs.AGC_CTRL, regs.agc_ctrl(auto=1, window=rng.randint(6, 8),
+                                            step=rng.randint(2, 6), level=rng.randint(2, 6)))]
+    for stage, mode in zip(stages, (regs.MODE_ON, regs.MODE_AUTO)):
+        writes += [(regs.notch_ctrl(stage), flow.random_stage(rng, mode)),
+                   (regs.notch_ratio(stage), regs.ratios(rng.randint(0x0180, 0x0800),
+                                                         rng.randint(0x0100, 0x0180))),
+                   (regs.notch_zero(stage), flow.random_zero(rng))]
+    return writes
+
+
+def busy_values(count: int, rng: random.Random, seed: int):
+    """A tone with pulses and a few full-scale parts, so that every sum counts."""
+    values = flow.tone(count, rng.uniform(300, 900), rng.uniform(-0.3, 0.3), 200, seed=seed)
+    values = flow.with_pulses(values, every=rng.randint(150, 300), width=rng.randint(2, 6),
+                              amplitude=3000)
+    return values
+
+
+def read_snapshot(env: ImEnv, cycle: int):
+    return flow.read_all(env, SNAPSHOT, cycle=cycle)
+
+
+@cocotb.test()
+async def published_and_missed(dut):
+    """Window 0 is published, window 1 is missed because WINDOW stays set,
+    WINDOW cleared one cycle before window 2 ends lets it be published, and
+    every MON_ register, MON_INDEX and MISSED_COUNT is read after each."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(131)
+    writes = busy_settings(rng) + [(regs.MON_CTRL, 10)]
+    env.log.info(", ".join(f"{regs.name(a)} 0x{v:08x}" for a, v in writes))
+    flow.commit(env, writes, cycle=r0 + 2)
+    env.write(regs.IRQ_ENABLE, regs.IRQ_WINDOW | regs.IRQ_MISSED)
+    await env.settle()
+
+    count = 3 * WINDOW + 40
+    first = env.cycle() + 20 + rng.randrange(SWEEP)
+    cycles = [first + SWEEP * index + rng.randrange(3) for index in range(count)]
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, busy_values(count, rng, 132))])
+    outputs = flow.output_cycles(r0, cycles)
+    ends = [outputs[WINDOW * (index + 1) - 1] for index in range(3)]
+    env.log.info(f"windows end in cycles {ends}")
+
+    # Snapshot reads before and after each window end
+    for index, end in enumerate(ends):
+        read_snapshot(env, end - 200)
+        if index == 2:
+            env.write(regs.IRQ_STATUS, regs.IRQ_WINDOW, cycle=end - 1)
+        read_snapshot(env, end + 2)
+
+    await env.drain()
+    read_snapshot(env, None)
+    await env.settle()
+    env.check()
+    windows = env.model.windows
+    published = [window["published"] for window in windows]
+    env.board.expect(published[:3] == [True, False, True], f"model windows published "
+                     f"{published}, expected published, missed, published")
+    model_ends = [window["cycle"] + r0 for window in windows[:3]]
+    env.board.expect(model_ends == ends, f"model window ends {model_ends}")
+    env.finish()
+
+
+@cocotb.test()
+async def clear_in_publishing_cycle(dut):
+    """A W1C of WINDOW in the cycle that would publish discards that window;
+    a commit that shortens MON_CTRL.WINDOW below the count ends the window at
+    the next sample."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(141)
+    writes = busy_settings(rng) + [(regs.MON_CTRL, 11)]
+    flow.commit(env, writes, cycle=r0 + 2)
+    env.write(regs.IRQ_ENABLE, rng.getrandbits(9))
+    await env.settle()
+
+    count = 1500 + 2 * WINDOW + 30
+    first = env.cycle() + 20 + rng.randrange(SWEEP)
+    cycles = [first + SWEEP * index for index in range(count)]
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, busy_values(count, rng, 142))])
+    outputs = flow.output_cycles(r0, cycles)
+
+    # Window 0 runs at 2^11 until a commit to 2^10 after sample 1500 arrived:
+    # sample 1501 has the new bank and ends it
+    commit_cycle = cycles[1500] + 5
+    env.write(regs.MON_CTRL, 10, cycle=commit_cycle - 2)
+    env.write(regs.COMMIT, regs.COMMIT_GO, cycle=commit_cycle, expect_error=False)
+    ends = [outputs[1501], outputs[1501 + WINDOW], outputs[1501 + 2 * WINDOW]]
+    env.log.info(f"windows end in cycles {ends}")
+
+    # Window 0 published; WINDOW cleared in the cycle window 1 ends, which
+    # discards it; window 2 is published
+    read_snapshot(env, ends[0] + 2)
+    env.read(regs.IRQ_STATUS, cycle=ends[1] - 2)
+    env.write(regs.IRQ_STATUS, regs.IRQ_WINDOW, cycle=ends[1])
+    read_snapshot(env, ends[1] + 2)
+    read_snapshot(env, ends[2] + 2)
+
+    await env.drain()
+    read_snapshot(env, None)
+    await env.settle()
+    env.check()
+    windows = env.model.windows
+    published = [window["published"] for window in windows]
+    env.board.expect(published[:3] == [True, False, True], f"model windows published "
+                     f"{published}, expected published, missed, published")
+    model_ends = [window["cycle"] + r0 for window in windows[:3]]
+    env.board.expect(model_ends == ends, f"model window ends {model_ends}")
+    env.finish()
