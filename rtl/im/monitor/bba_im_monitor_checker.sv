@@ -196,4 +196,29 @@ module bba_im_monitor_checker
   ))
   else $error("live status changed without an output sample");
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  c_published :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n) monitor_control_events_o.published);
+
+  c_missed :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n) monitor_control_events_o.missed);
+
+  // A pulse that runs on across a window end is not counted again
+  logic window_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_first_q <= 1'b0;
+    end else if (requant_monitor_sample_i.valid) begin
+      window_first_q <= window_end;
+    end
+  end
+
+  c_pulse_across_end :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      requant_monitor_sample_i.valid && window_first_q && requant_monitor_sample_i.blank &&
+      previous_blank_q);
+
 endmodule

@@ -10,6 +10,7 @@ bind bba_im_agc bba_im_agc_checker u_agc_checker (
     .requant_agc_gain_i       (requant_agc_gain_i),
     .requant_agc_count_i      (requant_agc_count_i),
     .gain_q                   (gain_q),
+    .stepped_s7               (stepped_s7),
     .samples_q                (samples_q),
     .level_q                  (level_q),
     .valid_s7                 (valid_s7),

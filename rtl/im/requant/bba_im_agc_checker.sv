@@ -21,6 +21,7 @@ module bba_im_agc_checker
     input logic     requant_agc_count_i,
 
     input gain_t                       gain_q,
+    input gain_t                       stepped_s7,
     input logic  [  AgcCountWidth-1:0] samples_q,
     input logic  [LevelCountWidth-1:0] level_q,
     input logic                        valid_s7,
@@ -101,5 +102,38 @@ module bba_im_agc_checker
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
       samples_q < (AgcCountWidth'(1) << AgcWindowMax))
   else $error("AGC sample count %0d past the largest window", samples_q);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  c_step_down :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n) window_end_s7 && gain_value(
+      stepped_s7
+  ) < gain_value(
+      requant_agc_gain_i
+  ));
+
+  c_step_up :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n) window_end_s7 && gain_value(
+      stepped_s7
+  ) > gain_value(
+      requant_agc_gain_i
+  ));
+
+  c_lowest_gain :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      window_end_s7 && requant_agc_gain_i.shift == '1 && stepped_s7 == requant_agc_gain_i);
+
+  c_held_at_max :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      agc_requant_limit_event_o && agc_requant_next_gain_o == requant_agc_cfg_i.gain_max);
+
+  c_held_at_min :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      agc_requant_limit_event_o && agc_requant_next_gain_o == requant_agc_cfg_i.gain_min);
+
+  c_restart :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      requant_agc_count_i && requant_agc_restart_i && requant_agc_cfg_i.auto_gain);
 
 endmodule
