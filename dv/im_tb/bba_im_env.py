@@ -21,11 +21,14 @@ Use
     env.write(address, data, strobe=0xF, cycle=None)   # returns an Access
     env.read(address, cycle=None)                      # returns an Access
     await env.wait_until(cycle)               # or await env.wait(count)
+    await env.settle()                        # every transfer done
     await env.drain()                         # every played sample is out
     env.check()                               # raises on any mismatch
 
-``start`` resets the block, makes a new model for R0 and returns R0. A test
-calls it once, first, because tests of one module share one simulation.
+``start`` resets the block, makes a new model for R0 and returns R0 two
+cycles ahead of it, so that a test can place an arrival or a transfer in R0.
+A test calls it once, before anything else, because tests of one module
+share one simulation.
 
 ``play`` queues arrivals: sample_valid_i is high in each given cycle with
 the given 12-bit parts. Cycles must rise, lie after every arrival queued
@@ -51,7 +54,8 @@ a new model. Arrivals from ``assert_cycle`` until R0 are not taken by the
 block and are not given to any model. Outputs, irq_o edges and transfers of
 the old epoch are compared up to ``assert_cycle``.
 
-``drain`` waits until the last queued arrival, plus the longest lifetime of a
+``settle`` waits until every queued transfer has completed and fills in
+their results. ``drain`` waits until the last queued arrival, plus the longest lifetime of a
 sample (512 cycles), plus a margin, and until every queued transfer has
 completed.
 
@@ -208,23 +212,14 @@ class ImEnv:
         self.apb_file = self.base_file + APB_SUFFIX
         self.capture_file = self.base_file + CAPTURE_SUFFIX
 
-        # A test may follow another in the same simulation
-        self.player_loaded = int(dut.player_count.value)
-        self.player_serial = int(dut.player_load_serial.value)
-        self.player_lines = []
         self.pending_samples = []
-        self.apb_loaded = int(dut.apb_count.value)
-        self.apb_serial = int(dut.apb_load_serial.value)
-        self.apb_lines = []
         self.pending_accesses: List[Access] = []
         self.queued_accesses: List[Access] = []
         self.access_by_index = {}
         self.last_arrival = None
         self.last_access_cycle = None
-        self.capture_lines = int(dut.capture_count.value)
-        self.capture_offset = None
-        self.port_errors = int(dut.port_errors.value)
-        self.player_late = int(dut.player_late.value)
+        self.reset_cycle = None
+        self.ignored_lines = 0
         self.refill_task = None
 
     # =========================================================================
@@ -280,6 +275,27 @@ class ImEnv:
     # =========================================================================
     # Reset
     # =========================================================================
+    def _attach(self):
+        """Take over the harness from whatever ran before in this simulation."""
+        dut = self.dut
+        # A test may follow another in the same simulation, which can have
+        # left arrivals and transfers queued. Those not yet started are
+        # dropped, and what the harness still records of them, before this
+        # test's reset, is ignored.
+        self.player_loaded = int(dut.player_position.value)
+        dut.player_count.value = self.player_loaded
+        self.player_serial = int(dut.player_load_serial.value)
+        self.player_lines = []
+        self.apb_loaded = int(dut.apb_done.value) + int(int(dut.apb_state.value) != 0)
+        dut.apb_count.value = self.apb_loaded
+        self.first_index = self.apb_loaded
+        self.apb_serial = int(dut.apb_load_serial.value)
+        self.apb_lines = []
+        self.capture_lines = int(dut.capture_count.value)
+        self.capture_offset = None
+        self.port_errors = int(dut.port_errors.value)
+        self.player_late = int(dut.player_late.value)
+
     async def start(self, low_cycles: int = 4) -> int:
         """Reset the block and return R0, with a new model for it."""
         if self.epochs:
@@ -287,6 +303,7 @@ class ImEnv:
         # Some simulators run the test before the harness's initial blocks
         if get_sim_time("ns") < 1:
             await Timer(1, unit="ns")
+        self._attach()
         now = self.cycle()
         if self.refill_task is None:
             self.refill_task = cocotb.start_soon(self._refill())
@@ -295,15 +312,17 @@ class ImEnv:
         if not level.is_resolvable or int(level):
             release = now + low_cycles
             self.dut.reset_release_cycle.value = release
+            self.reset_cycle = 0
         else:
             assert_cycle = now + 2
             release = assert_cycle + low_cycles
             self.dut.reset_assert_cycle.value = assert_cycle
             self.dut.reset_release_cycle.value = release
+            self.reset_cycle = assert_cycle
         r0 = release + RESET_SYNC_EDGES
         self.epochs.append(Epoch(r0, ImModel()))
-        await self.wait_until(r0)
-        self.log.info(f"out of reset, R0 is cycle {r0}")
+        await self.wait_until(r0 - 2)
+        self.log.info(f"out of reset in cycle {r0}")
         return r0
 
     def reset(self, assert_cycle: int, low_cycles: int = 4) -> int:
@@ -518,7 +537,10 @@ class ImEnv:
         try:
             kind = words[0]
             cycle = int(words[1])
-            if kind == "O" and len(words) == 4:
+            if self.reset_cycle is None or cycle < self.reset_cycle or \
+                    kind == "A" and int(words[2]) < self.first_index:
+                self.ignored_lines += 1
+            elif kind == "O" and len(words) == 4:
                 self._add_output(cycle, int(words[2]), int(words[3]))
             elif kind == "I" and len(words) == 3:
                 self._add_irq(cycle, int(words[2]))
@@ -677,6 +699,8 @@ class ImEnv:
         outputs = sum(len(epoch.outputs) for epoch in self.epochs)
         accesses = sum(len(epoch.accesses) for epoch in self.epochs)
         self.log.info(f"{outputs} outputs, {accesses} transfers, {self.board.summary()}")
+        if self.ignored_lines:
+            self.log.info(f"{self.ignored_lines} capture lines of the previous test ignored")
         unfinished = [access for access in self.queued_accesses if access.done_cycle is None]
         if unfinished:
             raise TestbenchError(f"{len(unfinished)} transfers never completed, first "

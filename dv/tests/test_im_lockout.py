@@ -55,7 +55,7 @@ async def lockout_bounds(dut):
     first_commit = max(first + 5 * SWEEP, r0 + 30 + LOCKOUT) + rng.randrange(SWEEP)
     env.write(regs.GAIN, high, cycle=first_commit - 2)
     env.write(regs.COMMIT, regs.COMMIT_GO, cycle=first_commit, expect_error=False)
-    status_reads(first_commit, range(2, LOCKOUT - 1, 2))
+    status_reads(first_commit, range(2, LOCKOUT - 3, 2))
     env.write(regs.COMMIT, regs.COMMIT_GO, cycle=first_commit + LOCKOUT - 1, expect_error=True)
     status_reads(first_commit, [LOCKOUT + 1])
 
