@@ -17,8 +17,8 @@ SNAPSHOT = [regs.MON_INDEX, regs.MISSED_COUNT, regs.IRQ_STATUS] + regs.MONITOR[1
 
 
 def busy_settings(rng: random.Random):
-    """Blanker, two notch stages and the AGC at random settings."""
-    stages = rng.sample(range(regs.STAGE_COUNT), 2)
+    """Blanker, every notch stage and the AGC at random settings."""
+    stages = rng.sample(range(regs.STAGE_COUNT), regs.STAGE_COUNT)
     writes = [(regs.BLANK_CTRL, regs.blank_ctrl(enable=1, floor_shift=rng.randint(4, 8),
                                                 run_limit=rng.randint(8, 9),
                                                 pre=rng.randint(0, 15))),
@@ -26,7 +26,7 @@ def busy_settings(rng: random.Random):
               (regs.BLANK_POST, rng.randint(0, 20)),
               (regs.AGC_CTRL, regs.agc_ctrl(auto=1, window=rng.randint(6, 8),
                                             step=rng.randint(2, 6), level=rng.randint(2, 6)))]
-    for stage, mode in zip(stages, (regs.MODE_ON, regs.MODE_AUTO)):
+    for stage, mode in zip(stages, (regs.MODE_ON, regs.MODE_AUTO) * 2):
         writes += [(regs.notch_ctrl(stage), flow.random_stage(rng, mode)),
                    (regs.notch_ratio(stage), regs.ratios(rng.randint(0x0180, 0x0800),
                                                          rng.randint(0x0100, 0x0180))),
@@ -34,12 +34,35 @@ def busy_settings(rng: random.Random):
     return writes
 
 
-def busy_values(count: int, rng: random.Random, seed: int):
-    """A tone with pulses and a few full-scale parts, so that every sum counts."""
+def busy_values(count: int, rng: random.Random, seed: int, long_pulse: int):
+    """A tone with short pulses, which reach full scale, and one pulse long
+    enough to suspend blanking, so that every sum and count moves."""
     values = flow.tone(count, rng.uniform(300, 900), rng.uniform(-0.3, 0.3), 200, seed=seed)
     values = flow.with_pulses(values, every=rng.randint(150, 300), width=rng.randint(2, 6),
                               amplitude=3000)
+    values[long_pulse:long_pulse + 700] = flow.with_pulses(
+        values[long_pulse:long_pulse + 700], every=700, width=700, amplitude=1500)
     return values
+
+
+def with_losses(cycles, rng: random.Random, first: int, last: int):
+    """Arrivals with one burst of six in consecutive cycles, of which some are lost."""
+    position = rng.randrange(first, last)
+    burst = [cycles[position] + 1 + index for index in range(6)]
+    return sorted(cycles + burst)
+
+
+def check_sums_move(env: ImEnv, accesses):
+    """Every monitor sum and count read nonzero at least once."""
+    seen = {}
+    for access in accesses:
+        if access.read_data:
+            seen[access.address] = True
+    for address in regs.MONITOR:
+        if address in (regs.MON_IN_POWER_HI, regs.MON_RQ_POWER_HI):
+            continue
+        env.board.expect(seen.get(address, False), f"{regs.name(address)} read zero in every "
+                         f"snapshot, the stimulus does not reach it")
 
 
 def read_snapshot(env: ImEnv, cycle: int):
@@ -60,20 +83,23 @@ async def published_and_missed(dut):
     env.write(regs.IRQ_ENABLE, regs.IRQ_WINDOW | regs.IRQ_MISSED)
     await env.settle()
 
-    count = 3 * WINDOW + 40
+    count = 3 * WINDOW + 60
     first = env.cycle() + 20 + rng.randrange(SWEEP)
     cycles = [first + SWEEP * index + rng.randrange(3) for index in range(count)]
-    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, busy_values(count, rng, 132))])
+    cycles = with_losses(cycles, rng, 100, WINDOW - 100)
+    values = busy_values(len(cycles), rng, 132, long_pulse=WINDOW // 4)
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
     outputs = flow.output_cycles(r0, cycles)
     ends = [outputs[WINDOW * (index + 1) - 1] for index in range(3)]
     env.log.info(f"windows end in cycles {ends}")
 
     # Snapshot reads before and after each window end
+    reads = []
     for index, end in enumerate(ends):
-        read_snapshot(env, end - 200)
+        reads += read_snapshot(env, end - 200)
         if index == 2:
             env.write(regs.IRQ_STATUS, regs.IRQ_WINDOW, cycle=end - 1)
-        read_snapshot(env, end + 2)
+        reads += read_snapshot(env, end + 2)
 
     await env.drain()
     read_snapshot(env, None)
@@ -85,6 +111,7 @@ async def published_and_missed(dut):
                      f"{published}, expected published, missed, published")
     model_ends = [window["cycle"] + r0 for window in windows[:3]]
     env.board.expect(model_ends == ends, f"model window ends {model_ends}")
+    check_sums_move(env, reads)
     env.finish()
 
 
@@ -104,7 +131,8 @@ async def clear_in_publishing_cycle(dut):
     count = 1500 + 2 * WINDOW + 30
     first = env.cycle() + 20 + rng.randrange(SWEEP)
     cycles = [first + SWEEP * index for index in range(count)]
-    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, busy_values(count, rng, 142))])
+    values = busy_values(count, rng, 142, long_pulse=1600)
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
     outputs = flow.output_cycles(r0, cycles)
 
     # Window 0 runs at 2^11 until a commit to 2^10 after sample 1500 arrived:
