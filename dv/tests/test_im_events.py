@@ -83,7 +83,10 @@ async def lockout_bound(env: ImEnv):
             if all(abs(transfer.cycle - other) >= 2 for other in busy):
                 transfers.append(transfer)
                 busy.add(transfer.cycle)
-    transfers = sorted(transfers + commits, key=lambda transfer: transfer.cycle)
+    last = plan[-1][0]
+    probes = [st.Transfer(last + st.LOCKOUT_CYCLES - 2, False, st.REG_STATUS),
+              st.Transfer(last + st.LOCKOUT_CYCLES, False, st.REG_STATUS)]
+    transfers = sorted(transfers + commits + probes, key=lambda transfer: transfer.cycle)
     case = st.Case(st.arrivals(cycles, rendered.i, rendered.q), transfers, scene, rendered)
     accesses = await st.run_case(env, case)
     records = env.model.records
@@ -94,10 +97,14 @@ async def lockout_bound(env: ImEnv):
     board.expect(commits[1:] == wanted, f"lockout: accepted commits at {commits[1:]}, {wanted} expected")
     check_banks(env, records, commits, "lockout")
 
-    # LOCKOUT reads 1 right after an accepted commit and 0 just before the bound
-    reads = [access for access in accesses if not access.write]
-    after = [access.read_data & st.STATUS_LOCKOUT for access in reads if access.cycle - env.r0 - 2 in wanted]
-    board.expect(all(after), "lockout: STATUS.LOCKOUT clear right after an accepted commit")
+    # LOCKOUT reads 1 after every accepted commit up to the bound, 0 from it on
+    reads = {access.cycle - env.r0: access.read_data for access in accesses if not access.write}
+    after = [reads[cycle + 2] & st.STATUS_LOCKOUT for cycle in wanted if cycle + 2 in reads]
+    board.expect(len(after) == len(wanted) and all(after), "lockout: STATUS.LOCKOUT clear after an accepted commit")
+    board.expect(reads.get(last + st.LOCKOUT_CYCLES - 2, 0) & st.STATUS_LOCKOUT,
+                 "lockout: STATUS.LOCKOUT clear 574 cycles after the last commit")
+    board.expect(not reads.get(last + st.LOCKOUT_CYCLES, st.STATUS_LOCKOUT) & st.STATUS_LOCKOUT,
+                 "lockout: STATUS.LOCKOUT set 576 cycles after the last commit")
     board.expect(len(records) == count and env.model.lost == 0, "lockout: samples lost or missing")
     board.fail_if_any()
 
@@ -179,8 +186,9 @@ async def commit_at_engagement(env: ImEnv):
     cycles = st.regular_cycles(count, start=transfers[-1].cycle + 2)
     outputs = st.output_cycles(cycles)
 
-    # the first decision is at sample 4 x 2^t - 1; a commit restarting stage 0
-    # lands in its output cycle, and CHANGE is cleared in the next decision's
+    # The first decision is at sample 4 x 2^t - 1. A commit restarting stage 0
+    # lands in its output cycle, and CHANGE is cleared again in the output
+    # cycle of the decision after the restart.
     decision = (4 << settings.stages[0].average) - 1
     transfers += st.update([], outputs[decision] - 2, restart=st.restart_word(stages=[0]))
     transfers.append(st.Transfer(outputs[decision] + 2, False, st.REG_IRQ_STATUS))
