@@ -384,11 +384,6 @@ def zero_offset_hz(real: int, imag: int) -> float:
     return math.atan2(imag, real) * SAMPLE_RATE_HZ / (2.0 * math.pi)
 
 
-def signed(value: int, bits: int) -> int:
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 @dataclass
 class StageSettings:
     mode: int = MODE_OFF
@@ -626,12 +621,6 @@ def bank_errors(records, commit_cycles: Sequence[int]) -> List[int]:
     return wrong
 
 
-def drain_cycle(arrival_list, transfers: Sequence[Transfer] = ()) -> int:
-    """A cycle by which every accepted sample has left the block."""
-    last = max([arrival[0] for arrival in arrival_list] + [transfer.cycle for transfer in transfers] + [0])
-    return last + LATENCY_CYCLES + (FIFO_DEPTH + 2) * SWEEP_CYCLES
-
-
 # =============================================================================
 # Measurements
 # =============================================================================
@@ -699,7 +688,3 @@ def blanked_energy_fraction(pulse: np.ndarray, blanked: np.ndarray) -> float:
     total = float(energy.sum())
     return float(energy[np.asarray(blanked, dtype=bool)].sum()) / total if total > 0 else 1.0
 
-
-def pulse_samples(pulse: np.ndarray, above: float) -> np.ndarray:
-    """Samples where a pulse component's power is above a level."""
-    return np.abs(np.asarray(pulse)) ** 2 > above

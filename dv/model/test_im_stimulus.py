@@ -7,6 +7,7 @@ import math
 import numpy as np
 import pytest
 
+from . import bba_im_model
 from . import bba_im_stimulus as st
 
 FS = st.SAMPLE_RATE_HZ
@@ -233,3 +234,38 @@ def test_play_orders_samples_before_transfers():
     assert recorder.calls == [("sample", 0), ("apb", 10), ("sample", 24), ("apb", 24), ("sample", 48),
                               ("advance", 1000)]
     assert answers[0][0] is transfers[0] and answers[1][1:] == (0, False)
+
+
+# =============================================================================
+# Ingress and lockout rules
+# =============================================================================
+def test_fifo_rule_by_hand():
+    # four in a row wait, the fifth in the next cycle is lost
+    assert st.expected_sweeps([1, 2, 3, 4, 5]) == [24, 48, 72, 96, None]
+    # a sweep in the arrival cycle frees a place first
+    assert st.expected_sweeps([21, 22, 23, 24, 25]) == [24, 48, 72, 96, 120]
+    assert st.expected_sweeps([0]) == [24]
+    assert st.output_cycles([0, 30]) == [24 + st.LATENCY_CYCLES, 48 + st.LATENCY_CYCLES]
+
+
+def test_fifo_rule_matches_the_model():
+    for seed in range(4):
+        rng = np.random.default_rng(seed)
+        cycles = np.cumsum(rng.choice([1, 1, 2, 24, 40, 90], size=400))
+        model = bba_im_model.ImModel()
+        st.play(model, st.arrivals(cycles, np.zeros(400), np.zeros(400)))
+        sweeps = st.expected_sweeps(cycles)
+        assert [record.sweep for record in model.records] == [sweep for sweep in sweeps if sweep is not None]
+        assert model.lost == sweeps.count(None) > 0
+
+
+def test_lockout_rule_and_banks():
+    assert st.accepted_commits([10, 585, 586, 1161, 1162, 1800]) == [True, False, True, False, True, True]
+
+    class Record:
+        def __init__(self, arrival, bank):
+            self.arrival, self.bank = arrival, bank
+
+    records = [Record(5, 0), Record(10, 0), Record(11, 1), Record(30, 0)]
+    assert st.bank_errors(records, [10, 20]) == []
+    assert st.bank_errors(records, [9, 20]) == [1]
