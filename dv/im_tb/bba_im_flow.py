@@ -147,3 +147,63 @@ def read_all(env: ImEnv, addresses, cycle: int = None):
         accesses.append(env.read(address, cycle=cycle if first else None))
         first = False
     return accesses
+
+
+# =============================================================================
+# Random traffic
+# =============================================================================
+def random_cycles(rng: random.Random, first: int, count: int):
+    """Arrivals at the nominal rate with jitter, bursts that can overflow the
+    FIFO, and stops of up to a few thousand cycles."""
+    cycles = []
+    cycle = first
+    while len(cycles) < count:
+        choice = rng.random()
+        if choice < 0.02:
+            burst = rng.randint(2, 7)
+            cycles += [cycle + index for index in range(burst)]
+            cycle += burst * SWEEP + rng.randrange(SWEEP)
+        elif choice < 0.025:
+            cycle += rng.randint(100, 3000)
+        else:
+            cycles.append(cycle + rng.randrange(SWEEP))
+            cycle += SWEEP
+    return sorted(set(cycles))[:count]
+
+
+def random_settings(rng: random.Random):
+    """Staging writes of a few random fields, every one in range."""
+    choices = [
+        lambda: (regs.BLANK_CTRL, regs.blank_ctrl(rng.randint(0, 1), rng.randint(0, 1),
+                                                  rng.randint(4, 10), rng.randint(8, 10),
+                                                  rng.randint(0, 15))),
+        lambda: (regs.BLANK_THRESHOLD, rng.randint(0x0400, 0x2000)),
+        lambda: (regs.BLANK_ABSOLUTE, rng.randint(0, 1 << 22)),
+        lambda: (regs.BLANK_POST, rng.randint(0, 64)),
+        lambda: (regs.AGC_CTRL, regs.agc_ctrl(rng.randint(0, 1), rng.randint(6, 9),
+                                              rng.randint(2, 10), rng.randint(1, 7))),
+        lambda: (regs.AGC_TARGET, rng.randint(0x1000, 0x8000)),
+        lambda: (regs.GAIN, regs.gain(rng.randint(0x8000, 0xFFFF), rng.randint(12, 17))),
+        lambda: (regs.GAIN_MIN, regs.gain(0x8000, rng.randint(16, 31))),
+        lambda: (regs.GAIN_MAX, regs.gain(rng.randint(0x8000, 0xFFFF), rng.randint(9, 15))),
+        lambda: (regs.MON_CTRL, rng.randint(10, 11)),
+        lambda: (regs.RESTART, rng.randrange(32)),
+    ]
+    for stage in range(regs.STAGE_COUNT):
+        choices += [
+            lambda stage=stage: (regs.notch_ctrl(stage), random_stage(rng, rng.randint(0, 2))),
+            lambda stage=stage: (regs.notch_ratio(stage), regs.ratios(
+                rng.randint(0x0100, 0x0400), rng.randint(0x0100, 0x0200))),
+            lambda stage=stage: (regs.notch_zero(stage), random_zero(rng)),
+        ]
+    return [rng.choice(choices)() for _ in range(rng.randint(1, 5))]
+
+
+def random_values(rng: random.Random, count: int, seed: int):
+    """Noise, a tone or two and pulses at random levels."""
+    values = tone(count, rng.uniform(0, 1200), rng.uniform(-0.5, 0.5), rng.uniform(20, 400),
+                  seed=seed)
+    second = tone(count, rng.uniform(0, 600), rng.uniform(-0.5, 0.5), 0, seed=seed + 1)
+    values = [(clip(i + j), clip(q + k)) for (i, q), (j, k) in zip(values, second)]
+    return with_pulses(values, every=rng.randint(100, 900), width=rng.randint(1, 40),
+                       amplitude=rng.uniform(500, 3000), first=rng.randrange(100))

@@ -195,3 +195,63 @@ async def restart_sets(dut):
                          f"cycle {access.done_cycle}, 0x{value:02x} expected")
     flow.check_latency(env, cycles, "restarts")
     env.finish()
+
+
+async def random_commits(dut, seed: int):
+    """Random settings committed at random times around the lockout bound,
+    under random traffic with bursts, losses and stops; refusals predicted
+    by the lockout rule, every read and output checked against the model."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(seed)
+    cycles = flow.random_cycles(rng, r0 + 10, 2500)
+    env.play(arrivals(cycles, flow.random_values(rng, len(cycles), seed)))
+    addresses = [address for address in regs.MAPPED if address != regs.COMMIT]
+
+    at = r0 + 2
+    accepted = None
+    commits = refused = 0
+    while at < cycles[-1]:
+        for address, value in flow.random_settings(rng):
+            env.write(address, value, cycle=at, expect_error=False)
+            at += 2
+        for _ in range(rng.randint(0, 4)):
+            env.read(rng.choice(addresses), cycle=at)
+            at += 2 + rng.randrange(30)
+        if rng.random() < 0.2:
+            env.write(regs.IRQ_STATUS, rng.getrandbits(9), cycle=at)
+            at += 2
+
+        # A commit near the bound, or at a random time
+        if accepted is not None and rng.random() < 0.5:
+            target = accepted + LOCKOUT + rng.choice([-2, -1, 0, 1])
+            at = max(at, target)
+        else:
+            at += rng.randrange(800)
+        refuse = accepted is not None and at - accepted < LOCKOUT
+        env.write(regs.COMMIT, regs.COMMIT_GO, cycle=at, expect_error=refuse)
+        env.read(regs.STATUS, cycle=at + 2)
+        if refuse:
+            refused += 1
+        else:
+            accepted = at
+            commits += 1
+        at += 4 + rng.randrange(200)
+
+    env.log.info(f"{commits} commits accepted, {refused} refused")
+    await env.drain()
+    env.check()
+    flow.check_latency(env, cycles, "random commits")
+    env.finish()
+
+
+@cocotb.test()
+async def random_commits_a(dut):
+    """Random commits and traffic, first seed."""
+    await random_commits(dut, 201)
+
+
+@cocotb.test()
+async def random_commits_b(dut):
+    """Random commits and traffic, second seed."""
+    await random_commits(dut, 202)

@@ -123,3 +123,45 @@ async def back_to_back_resets(dut):
     await env.drain()
     env.check()
     env.finish()
+
+
+@cocotb.test()
+async def random_resets(dut):
+    """Five resets of random length at random times in random traffic with
+    random settings and reads, each followed by a read and a sample in R0."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(181)
+    addresses = [address for address in regs.MAPPED if address != regs.COMMIT]
+    for number in range(5):
+        at = r0 + 4
+        for address, value in flow.random_settings(rng):
+            env.write(address, value, cycle=at)
+            at += 2
+        env.write(regs.COMMIT, regs.COMMIT_GO, cycle=at, expect_error=False)
+        env.write(regs.IRQ_ENABLE, rng.getrandbits(9), cycle=at + 2)
+        cycles = flow.random_cycles(rng, r0 + 4, rng.randint(300, 700))
+
+        # The reset falls in the stream, and a sample arrives in its R0
+        low = rng.choice([1, 2, rng.randint(3, 40)])
+        assert_cycle = cycles[-1] - rng.randrange(600)
+        next_r0 = assert_cycle + low + 2
+        played = [cycle for cycle in cycles if cycle < next_r0] + [next_r0]
+        env.play([(cycle, i, q) for cycle, (i, q) in
+                  zip(played, flow.random_values(rng, len(played), 190 + number))])
+        at += 4
+        while at < assert_cycle - 100:
+            env.read(rng.choice(addresses), cycle=at)
+            at += 2 + rng.randrange(300)
+        await env.settle()
+        r0 = env.reset(assert_cycle, low_cycles=low)
+        inside = len([cycle for cycle in played if assert_cycle <= cycle < r0])
+        env.log.info(f"reset {number} in cycle {assert_cycle}, {low} cycles low, R0 {r0}, "
+                     f"{inside} arrivals inside")
+        env.read(regs.SAMPLE_COUNT, cycle=r0)
+        env.read(regs.SAMPLE_COUNT, cycle=r0 + 2)
+        await env.wait_until(r0)
+
+    await env.drain()
+    env.check()
+    env.finish()
