@@ -99,9 +99,11 @@ async def commit_meets_arrivals(dut):
     await env.settle()
 
     cycles = []
+    commit_cycles = []
     commit_cycle = env.cycle() + LOCKOUT + 50
     gains = [high, low]
     for number in range(10):
+        commit_cycles.append(commit_cycle)
         # Arrivals in the commit cycle and the next, between samples at the nominal rate
         around = [commit_cycle - 3 * SWEEP + SWEEP * index for index in range(3)]
         around += [commit_cycle, commit_cycle + 1]
@@ -119,9 +121,13 @@ async def commit_meets_arrivals(dut):
     env.check()
     flow.check_latency(env, cycles, "commit arrivals")
 
-    # The two samples of each commit went through different gains
-    records = env.model.records
-    env.board.expect(len(records) == len(cycles), f"model holds {len(records)} records")
+    # The model tags the two samples of each commit with different banks
+    banks = {record.arrival + r0: record.bank for record in env.model.records}
+    env.board.expect(len(banks) == len(cycles), f"model holds {len(banks)} records")
+    for cycle in commit_cycles:
+        env.board.expect(banks.get(cycle) is not None and banks.get(cycle) != banks.get(cycle + 1),
+                         f"model banks {banks.get(cycle)} and {banks.get(cycle + 1)} of the "
+                         f"arrivals in commit cycle {cycle} and the next")
     env.finish()
 
 
