@@ -50,18 +50,18 @@ phase falls in reset, which must complete in the first cycle out of it.
 ``reset(assert_cycle, low_cycles=4)`` programs a reset in mid-stream:
 rst_ni falls so that the edge of ``assert_cycle`` is the first in reset and
 rises ``low_cycles`` later. It returns the new R0 and opens a new epoch with
-a new model. Arrivals from ``assert_cycle`` until R0 are not taken by the
-block and are not given to any model. Outputs, irq_o edges and transfers of
-the old epoch are compared up to ``assert_cycle``.
+a new model. The previous reset must have been released. Arrivals from
+``assert_cycle`` until R0 are not taken by the block and are given to no
+model, and arrivals queued beyond R0 move to the new epoch. Outputs, irq_o
+edges and transfers of the old epoch are compared up to ``assert_cycle``.
 
 ``settle`` waits until every queued transfer has completed and fills in
-their results. ``drain`` waits until the last queued arrival, plus the longest lifetime of a
-sample (512 cycles), plus a margin, and until every queued transfer has
-completed.
+their results. ``drain`` also waits until the last queued arrival has had
+the longest lifetime of a sample (512 cycles) and a margin.
 
-``check`` gives the model, in cycle order, every arrival and every completed
-transfer up to the cycle now reached (samples before transfers in one cycle),
-advances it, and compares with the model:
+``check`` gives each model, in cycle order, every arrival and every
+completed transfer of its epoch up to the cycle now reached (samples before
+transfers in one cycle), advances it, and compares with it:
 
 - every output sample, its cycle, I and Q, and the output count;
 - every read's data and every transfer's pslverr;
@@ -69,16 +69,19 @@ advances it, and compares with the model:
 - the harness's own port rules (outputs low in reset, zero parts while
   sample_valid_o is low, no -8, no wait state) and late player entries.
 
-It can be called several times; each call goes on from the previous one.
-Every mismatch is logged and the first call that finds one raises
+It can be called several times, and each call goes on from the previous
+one. Every mismatch is logged, and the first call that finds one raises
 ``AssertionError``. A capture line that does not parse, a missing file, or
-fewer captured lines than the harness counted also fail it.
+fewer captured lines than the harness counted also fail it. A test adds
+its own checks with ``env.board.expect(condition, message)`` and ends with
+``env.finish()``, which checks once more, logs the totals and fails on a
+transfer that never completed.
 
 After ``check``, ``env.model`` is the model of the current epoch (its
 ``records``, ``windows`` and ``lost``), ``env.epochs`` lists every epoch
-with its ``r0``, ``model``, ``outputs`` (captured, model cycles) and
-``accesses``, and ``env.outputs`` holds the captured outputs of the current
-epoch as (harness cycle, i, q).
+with its ``r0``, ``end``, ``model``, ``outputs`` (captured, in model
+cycles), ``irq_changes`` and ``accesses``, and ``env.outputs`` holds the
+captured outputs of the current epoch as (harness cycle, i, q).
 """
 
 import os
@@ -136,6 +139,8 @@ class Access:
     error: Optional[bool] = None
     model_data: Optional[int] = None
     model_error: Optional[bool] = None
+    compared: bool = False
+    line: str = ""
 
     def label(self) -> str:
         text = f"{'write' if self.write else 'read'} 0x{self.address:03x}"
@@ -312,7 +317,7 @@ class ImEnv:
         if not level.is_resolvable or int(level):
             release = now + low_cycles
             self.dut.reset_release_cycle.value = release
-            self.reset_cycle = 0
+            self.reset_cycle = now
         else:
             assert_cycle = now + 2
             release = assert_cycle + low_cycles
