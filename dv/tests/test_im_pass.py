@@ -92,7 +92,9 @@ async def bunched_input(dut):
 
     env.write(regs.IRQ_ENABLE, regs.IRQ_ALL, cycle=r0 + 3)
     await env.drain()
-    flow.read_all(env, [regs.IRQ_STATUS, regs.SAMPLE_COUNT, regs.STATUS])
+    flow.read_all(env, [regs.STATUS])
+    env.read(regs.IRQ_STATUS, expect_data=0)
+    env.read(regs.SAMPLE_COUNT, expect_data=len(cycles))
     await env.settle()
     env.check()
     flow.check_latency(env, cycles, "bunched")
@@ -127,18 +129,33 @@ async def fifo_overflow(dut):
     values = flow.noise(len(cycles), 400, seed=42)
     env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
 
-    # Reads of LOST right after the first loss and a clear of it
-    first_lost = cycles[sweeps.index(None)]
-    env.read(regs.IRQ_STATUS, cycle=first_lost)
-    env.read(regs.IRQ_STATUS, cycle=first_lost + 2)
+    # Reads of LOST right after the first loss and a clear of it. A loss in
+    # the cycle of the clear or the next sets it again.
+    lost_cycles = [cycle for cycle, sweep in zip(cycles, sweeps) if sweep is None]
+    first_lost = lost_cycles[0]
+    before = env.read(regs.IRQ_STATUS, cycle=first_lost)
+    after = env.read(regs.IRQ_STATUS, cycle=first_lost + 2)
     env.write(regs.IRQ_STATUS, regs.IRQ_LOST, cycle=first_lost + 4)
-    env.read(regs.IRQ_STATUS, cycle=first_lost + 6)
+    cleared = env.read(regs.IRQ_STATUS, cycle=first_lost + 6)
+    again = any(cycle in (first_lost + 4, first_lost + 5) for cycle in lost_cycles)
+
+    # MON_LOST of window 0 counts the losses ahead of its last sample
+    accepted = [index for index, sweep in enumerate(sweeps) if sweep is not None]
+    last = accepted[1023]
+    window_lost = sum(1 for sweep in sweeps[:last] if sweep is None)
 
     await env.drain()
-    flow.read_all(env, [regs.IRQ_STATUS, regs.SAMPLE_COUNT, regs.MON_INDEX, regs.MON_LOST,
-                        regs.MON_IN_POWER_LO, regs.MON_OUT_POWER])
+    flow.read_all(env, [regs.IRQ_STATUS, regs.MON_IN_POWER_LO, regs.MON_OUT_POWER])
+    env.read(regs.SAMPLE_COUNT, expect_data=len(cycles))
+    env.read(regs.MON_INDEX, expect_data=0)
+    env.read(regs.MON_LOST, expect_data=window_lost)
     await env.settle()
     env.check()
+    env.board.expect(not before.read_data & regs.IRQ_LOST, "LOST set before the first loss")
+    env.board.expect(after.read_data & regs.IRQ_LOST, "LOST clear after the first loss")
+    env.board.expect(bool(cleared.read_data & regs.IRQ_LOST) == again,
+                     f"LOST {int(bool(cleared.read_data & regs.IRQ_LOST))} after its clear, "
+                     f"{int(again)} by the losses around it")
     flow.check_latency(env, cycles, "overflow")
     env.board.expect(env.model.lost == lost, f"model lost {env.model.lost}, ingress rules "
                      f"{lost}")
