@@ -30,7 +30,8 @@ module bba_im_requant
   localparam int unsigned RoundedWidth = OutputWidth - 1;
   localparam int unsigned RoundedSquareWidth = 2 * RoundedWidth;
   localparam logic [RoundedWidth-1:0] RoundedMax = RoundedWidth'(OutputMax);
-  localparam logic [3:0] ClipThreshold = 4'hF;
+  localparam int unsigned TruncatedWidth = RoundedWidth + 1;
+  localparam logic [TruncatedWidth-1:0] ClipThreshold = TruncatedWidth'(2 * OutputMax + 1);
 
   // Side values of the sample in flight
   typedef struct packed {
@@ -173,10 +174,11 @@ module bba_im_requant
     // Half away from zero on the magnitude: with t = 2|r| / 2^G rounded
     // down, the rounded magnitude is t / 2 plus the last bit of t, and it
     // exceeds 7 exactly when t is 15 or more.
-    assign scaled  = {product_s4[part], 1'b0};
+    assign scaled = {product_s4[part], 1'b0};
     assign shifted = scaled >> held_q.gain.shift;
-    assign clip    = (|shifted[ScaledWidth-1:4]) || (shifted[3:0] == ClipThreshold);
-    assign rounded = shifted[3:1] + RoundedWidth'(shifted[0]);
+    assign clip = (|shifted[ScaledWidth-1:TruncatedWidth]) ||
+        (shifted[TruncatedWidth-1:0] == ClipThreshold);
+    assign rounded = shifted[TruncatedWidth-1:1] + RoundedWidth'(shifted[0]);
 
     always_ff @(posedge clk_i) begin
       if (valid_s4) begin
