@@ -5,6 +5,7 @@
 import cocotb
 import numpy as np
 
+import bba_im_float_model as fl
 import bba_im_stimulus as st
 from bba_im_env import ImEnv
 from bba_im_model import ImModel
@@ -122,6 +123,33 @@ def blank_runs(blank: np.ndarray):
     return list(zip(np.nonzero(edges == 1)[0], np.nonzero(edges == -1)[0]))
 
 
+def float_outputs(case: st.Case, blank: np.ndarray, zero_fed: bool) -> np.ndarray:
+    """Stage 0 in the float model on the same input and blank flags, holding
+    the prediction as specified or, with zero_fed, fed zeros and frozen as
+    the design was before review."""
+    cfg = fl.StageSettings(mode=fl.MODE_AUTO, width=6, step=6, average=8, engage=1.5, release=1.25)
+    stage = fl.Stage(cfg)
+    values = case.rendered.i + 1j * case.rendered.q
+    out = np.zeros(len(values), dtype=complex)
+    for number, value in enumerate(values):
+        if zero_fed and blank[number]:
+            kept = (stage.z, stage.ax, stage.ay, stage.aa, stage.warm, stage.engaged)
+            stage.step(0j)
+            stage.z, stage.ax, stage.ay, stage.aa, stage.warm, stage.engaged = kept
+        else:
+            out[number] = stage.step(complex(value), bool(blank[number]))
+    return out
+
+
+def worst_after_runs(values: np.ndarray, blank: np.ndarray, tone: st.Tone, noise_sigma: float) -> float:
+    worst = -200.0
+    for _, end in blank_runs(blank):
+        after = [number for number in range(end, min(end + AFTER_PULSE, len(values))) if not blank[number]]
+        if len(after) >= AFTER_PULSE // 2:
+            worst = max(worst, st.tone_residual_db(values[after], np.array(after), tone, noise_sigma))
+    return worst
+
+
 def check_tone_held(env: ImEnv, case: st.Case, blank: np.ndarray, label: str):
     """The tone stays down at the stage output just after every blanking run."""
     records = env.model.records
@@ -150,6 +178,13 @@ def check_tone_held(env: ImEnv, case: st.Case, blank: np.ndarray, label: str):
 
     drift = max(abs(st.zero_offset_hz(*records[end - 1].zero[0]) - tone.offset_hz) for _, end in runs)
     board.expect(drift <= ZERO_BOUND_HZ, f"{label}: zero {drift:.0f} Hz from the tone after a run")
+
+    # the float stage agrees, and a stage fed zeros would not hold the tone
+    held = worst_after_runs(float_outputs(case, blank, False), blank, tone, case.scene.noise_sigma)
+    fed = worst_after_runs(float_outputs(case, blank, True), blank, tone, case.scene.noise_sigma)
+    env.log.info(f"{label}: float stage {held:.1f} dB after the worst run, {fed:.1f} dB if fed zeros")
+    board.expect(held <= SUPPRESSION_DB, f"{label}: float stage leaves the tone at {held:.1f} dB after a run")
+    board.expect(fed > SUPPRESSION_DB, f"{label}: the pulses are too sparse to show a stage fed zeros")
 
 
 # =============================================================================
