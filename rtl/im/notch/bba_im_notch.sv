@@ -161,16 +161,9 @@ module bba_im_notch
   // ===========================================================================
   // Snapshot of a window's last sample
   // ===========================================================================
-  localparam int unsigned WholeWidth = AvgWidth - AvgFracWidth;
-
-  function automatic logic [CountWidth-1:0] saturate_count(logic [WholeWidth-1:0] whole);
-    if (whole[WholeWidth-1:CountWidth] != '0) begin
-      saturate_count = '1;
-    end else begin
-      saturate_count = whole[CountWidth-1:0];
-    end
-  endfunction
-
+  // The integer parts of Ax and Ay stay below 2^32, because no stage input
+  // or output reaches 2^16 in magnitude, so the snapshot takes their low 32
+  // bits and needs no saturation. The checker asserts the bound.
   stage_snapshot_t [StageCount-1:0] snapshot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,16 +171,12 @@ module bba_im_notch
       snapshot_q <= '0;
     end else if (finish && sample_q.tag.window_last) begin
       for (int unsigned stage = 0; stage < StageCount; stage++) begin
-        snapshot_q[stage].zero_i <= stage_notch_state[stage].zero.re;
-        snapshot_q[stage].zero_q <= stage_notch_state[stage].zero.im;
-        snapshot_q[stage].mode <= cfg_q[stage].mode;
+        snapshot_q[stage].zero_i  <= stage_notch_state[stage].zero.re;
+        snapshot_q[stage].zero_q  <= stage_notch_state[stage].zero.im;
+        snapshot_q[stage].mode    <= cfg_q[stage].mode;
         snapshot_q[stage].engaged <= stage_notch_state[stage].engaged;
-        snapshot_q[stage].avg_x <= saturate_count(
-            stage_notch_state[stage].avg_x[AvgWidth-1:AvgFracWidth]
-        );
-        snapshot_q[stage].avg_y <= saturate_count(
-            stage_notch_state[stage].avg_y[AvgWidth-1:AvgFracWidth]
-        );
+        snapshot_q[stage].avg_x   <= stage_notch_state[stage].avg_x[AvgFracWidth+:CountWidth];
+        snapshot_q[stage].avg_y   <= stage_notch_state[stage].avg_y[AvgFracWidth+:CountWidth];
       end
     end
   end

@@ -17,6 +17,7 @@ bind bba_im_notch bba_im_notch_checker u_notch_checker (
     .stage_ratio_request(stage_ratio_request),
     .mult_stage_result(mult_stage_result),
     .ratio_stage_result(ratio_stage_result),
+    .stage_notch_state(stage_notch_state),
     .stage_predict({
       gen_stage[3].u_stage.predict,
       gen_stage[2].u_stage.predict,

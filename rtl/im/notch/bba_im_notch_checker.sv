@@ -27,6 +27,7 @@ module bba_im_notch_checker
     input ratio_request_t [StageCount-1:0] stage_ratio_request,
     input mult_result_t                    mult_stage_result,
     input ratio_result_t                   ratio_stage_result,
+    input stage_state_t   [StageCount-1:0] stage_notch_state,
     input logic           [StageCount-1:0] stage_predict,
     input logic           [StageCount-1:0] stage_decide,
     input logic           [StageCount-1:0] stage_limit
@@ -160,6 +161,13 @@ module bba_im_notch_checker
   // ===========================================================================
   // Snapshot
   // ===========================================================================
+  for (genvar stage = 0; stage < StageCount; stage++) begin : gen_average
+    a_average_whole_fits :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+        (stage_notch_state[stage].avg_x[AvgWidth-1:AvgFracWidth+CountWidth] == '0)
+        && (stage_notch_state[stage].avg_y[AvgWidth-1:AvgFracWidth+CountWidth] == '0));
+  end
+
   a_snapshot_stable :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) !$past(
       finish && sample_q.tag.window_last
