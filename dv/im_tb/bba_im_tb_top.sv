@@ -274,10 +274,6 @@ module bba_im_tb_top #(
       end
       ApbAccess: begin
         if (pready === 1'b1) begin
-          $fwrite(capture_handle, "A %0d %0d %0d %h %0d\n", cycle, apb_position,
-                  apb_setup_cycle, prdata, pslverr);
-          $fflush(capture_handle);
-          capture_count++;
           apb_position  <= apb_position + 1;
           apb_done      <= apb_done + 1;
           psel          <= 1'b0;
@@ -295,25 +291,34 @@ module bba_im_tb_top #(
   // ===========================================================================
   // The interrupt level of the previous edge reads as low in reset, so a
   // change is recorded in the first cycle out of reset in which it is high.
-  logic irq_seen;
+  logic        irq_seen;
+  int unsigned capture_lines;
 
   initial irq_seen = 1'b0;
 
   always @(posedge clk) begin
+    capture_lines = 0;
+    if (apb_state == ApbAccess && pready === 1'b1) begin
+      $fwrite(capture_handle, "A %0d %0d %0d %h %0d\n", cycle, apb_position, apb_setup_cycle,
+              prdata, pslverr);
+      capture_lines++;
+    end
     if (in_reset) begin
       irq_seen <= 1'b0;
     end else begin
       if (out_valid === 1'b1) begin
         $fwrite(capture_handle, "O %0d %0d %0d\n", cycle, $signed(out_i), $signed(out_q));
-        $fflush(capture_handle);
-        capture_count++;
+        capture_lines++;
       end
       if (irq !== irq_seen) begin
         $fwrite(capture_handle, "I %0d %0d\n", cycle, irq);
-        $fflush(capture_handle);
-        capture_count++;
-        irq_seen      <= irq;
+        capture_lines++;
+        irq_seen <= irq;
       end
+    end
+    if (capture_lines != 0) begin
+      $fflush(capture_handle);
+      capture_count <= capture_count + capture_lines;
     end
   end
 
