@@ -163,3 +163,55 @@ async def fifo_overflow(dut):
                      f"{len(cycles) - lost} accepted")
     env.board.expect(any(level for _, level in env.epoch.irq_changes), "irq_o never rose")
     env.finish()
+
+
+@cocotb.test()
+async def dense_bursts(dut):
+    """Arrivals in every cycle for hundreds of cycles, so that up to 24
+    samples are lost between two accepted ones, in a window of 2^10 whose
+    MON_LOST must hold every loss."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(51)
+    flow.commit(env, [(regs.MON_CTRL, 10)], cycle=r0 + 2)
+    await env.settle()
+
+    cycles = []
+    cycle = env.cycle() + 10 + rng.randrange(SWEEP)
+    regular = 0
+    while regular < 3200:
+        if rng.random() < 0.004:
+            length = rng.randint(100, 400)
+            cycles += [cycle + index for index in range(length)]
+            cycle += length + 5 * SWEEP
+        else:
+            cycles.append(cycle)
+            cycle += SWEEP
+            regular += 1
+    sweeps = flow.ingress(r0, cycles)
+    accepted = [index for index, sweep in enumerate(sweeps) if sweep is not None]
+    runs = [index - previous - 1 for previous, index in zip([-1] + accepted, accepted)]
+    env.log.info(f"{len(cycles)} arrivals, {len(accepted)} accepted, longest loss run "
+                 f"{max(runs)}")
+    env.board.expect(max(runs) >= 23, f"longest run of losses {max(runs)}")
+    env.play([(cycle, i, q) for cycle, (i, q) in
+              zip(cycles, flow.noise(len(cycles), 350, seed=52))])
+
+    # MON_LOST of every window published, WINDOW cleared after each read
+    ends = [flow.LATENCY + sweeps[accepted[1024 * (index + 1) - 1]]
+            for index in range(len(accepted) // 1024)]
+    lost_reads = []
+    for number, end in enumerate(ends):
+        last = accepted[1024 * (number + 1) - 1]
+        first = accepted[1024 * number - 1] if number else -1
+        lost = sum(1 for sweep in sweeps[first + 1:last] if sweep is None)
+        lost_reads.append((env.read(regs.MON_LOST, cycle=end + 2, expect_data=lost), lost))
+        env.read(regs.MON_INDEX, expect_data=number)
+        env.write(regs.IRQ_STATUS, regs.IRQ_WINDOW)
+
+    await env.drain()
+    env.read(regs.SAMPLE_COUNT, expect_data=len(cycles))
+    await env.settle()
+    env.check()
+    flow.check_latency(env, cycles, "dense bursts")
+    env.finish()
