@@ -62,22 +62,24 @@ module bba_im_control
   // Transfer decode
   // ===========================================================================
   // The address is decoded in the setup cycle and held for the access cycle,
-  // which the protocol keeps on the same transfer. The flop has no reset on
-  // purpose: a transfer whose access cycle is R0 has its setup cycle inside
-  // the reset, and the decode taken there must still hold.
+  // which the protocol keeps on the same transfer. A transfer that waits in
+  // reset is decoded again in every waiting cycle, so its checks see the
+  // registers that the reset left. The flop has no reset on purpose: a
+  // transfer whose access cycle is R0 is decoded inside the reset, and that
+  // decode must still hold.
   apb_decode_t                    setup_decode;
   apb_decode_t                    decode_q;
-  logic                           apb_setup;
+  logic                           apb_capture;
   logic                           apb_access;
   logic        [ApbDataWidth-1:0] apb_mask;
 
   assign setup_decode = decode_address(paddr_i);
-  assign apb_setup    = psel_i && !penable_i;
   assign apb_access   = rst_ni && psel_i && penable_i;
+  assign apb_capture  = psel_i && !apb_access;
   assign apb_mask     = strobe_mask(pstrb_i);
 
   always_ff @(posedge clk_i) begin
-    if (apb_setup) begin
+    if (apb_capture) begin
       decode_q <= setup_decode;
     end
   end
@@ -177,7 +179,7 @@ module bba_im_control
   bba_im_control_staging u_staging (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .apb_setup_i           (apb_setup),
+      .apb_capture_i         (apb_capture),
       .apb_setup_word_i      (setup_decode.word),
       .apb_word_i            (decode_q.word),
       .apb_write_i           (reg_write),

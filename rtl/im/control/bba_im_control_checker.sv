@@ -45,7 +45,8 @@ module bba_im_control_checker
   logic  irq_status_write;
   bank_t current_settings;
 
-  assign access = psel_i && penable_i;
+  // A transfer held through the reset completes only once PREADY rises
+  assign access = psel_i && penable_i && pready_o;
   assign commit_attempt = access && pwrite_i && paddr_i == CommitAddress && pstrb_i[0]
                           && pwdata_i[CommitGo];
   assign irq_status_write = access && pwrite_i && !pslverr_o && paddr_i == IrqStatusAddress;

@@ -9,7 +9,7 @@ module bba_im_control_staging
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     apb_setup_i,
+    input logic                     apb_capture_i,
     input word_t                    apb_setup_word_i,
     input word_t                    apb_word_i,
     input logic                     apb_write_i,
@@ -163,7 +163,7 @@ module bba_im_control_staging
   end
 
   always_ff @(posedge clk_i) begin
-    if (apb_setup_i) begin
+    if (apb_capture_i) begin
       range_error_q <= !setup_in_range;
     end
   end
@@ -204,7 +204,7 @@ module bba_im_control_staging
   assign setup_parts[1] = setup_zero_merged[NotchImagLsb+:SeedWidth];
 
   always_ff @(posedge clk_i) begin
-    if (apb_setup_i) begin
+    if (apb_capture_i) begin
       zero_word_q <= setup_zero_word;
     end
   end
@@ -217,7 +217,7 @@ module bba_im_control_staging
     assign low  = setup_parts[part][HalfWidth-1:0];
 
     always_ff @(posedge clk_i) begin
-      if (apb_setup_i) begin
+      if (apb_capture_i) begin
         high_square_q[part] <= HalfSquareWidth'(high * high);
         cross_q[part]       <= high * $signed({1'b0, low});
         low_square_q[part]  <= low * low;
