@@ -136,7 +136,7 @@ def random_zero(rng: random.Random):
 
 
 def manual_gain(rng: random.Random):
-    """A manual gain that keeps noise of sigma 300 to 600 inside the output range mostly."""
+    """A manual gain from 1 to just under 16."""
     return regs.gain(rng.randint(0x8000, 0xFFFF), rng.randint(12, 15))
 
 

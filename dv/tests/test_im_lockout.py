@@ -29,7 +29,7 @@ def gain_pair(rng: random.Random):
 async def lockout_bounds(dut):
     """Commits 575 and 576 cycles after the previous accepted one, under a
     standing backlog of three samples in the FIFO, and STATUS read in every
-    cycle from 2 to 577 cycles after an accepted commit over four passes."""
+    cycle from 2 to 579 cycles after an accepted commit over four passes."""
     env = ImEnv(dut)
     r0 = await env.start()
     rng = random.Random(71)

@@ -66,7 +66,8 @@ async def reset_values(dut):
 @cocotb.test()
 async def refused_transfers(dut):
     """PSLVERR for unmapped and unaligned offsets, read-only writes and every
-    out-of-range field; a refused write changes nothing and reads return zero."""
+    out-of-range field. A refused write changes nothing, a refused read
+    returns zero."""
     env = ImEnv(dut)
     r0 = await env.start()
     rng = random.Random(101)

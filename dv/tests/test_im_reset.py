@@ -23,8 +23,8 @@ def settings(rng: random.Random):
 
 
 async def reset_in_stream(env: ImEnv, rng: random.Random, low_cycles: int, seed: int):
-    """A stream with a reset in its middle whose R0 is the cycle of an arrival;
-    returns both R0, the arrivals before the reset and from R0 on, and the
+    """A stream with a reset in its middle whose R0 is the cycle of an arrival.
+    Returns both R0, the arrivals before the reset and from R0 on, and the
     number of arrivals in the reset."""
     r0 = env.r0
     flow.commit(env, settings(rng), cycle=env.cycle() + 4)
@@ -110,16 +110,18 @@ async def reset_long_with_pending_transfer(dut):
 
 @cocotb.test()
 async def back_to_back_resets(dut):
-    """Two resets in a row, the second a cycle after R0 of the first, then a
-    sample and a read in R0 of the second."""
+    """Two resets in a row, the second a cycle after R0 of the first, then
+    reads from R0 of the second that find the block at reset."""
     env = ImEnv(dut)
     await env.start()
     rng = random.Random(171)
     r0, before, first_r0, after, inside = await reset_in_stream(env, rng, 1, seed=172)
     await env.wait_until(first_r0 - 1)
     second_r0 = env.reset(first_r0 + 1, low_cycles=rng.randint(1, 3))
+    taken = sum(1 for cycle, _, _ in env.epoch.arrivals if cycle < second_r0 + 2)
     env.read(regs.ID, cycle=second_r0, expect_data=regs.ID_VALUE)
-    env.read(regs.SAMPLE_COUNT)
+    env.read(regs.SAMPLE_COUNT, cycle=second_r0 + 2, expect_data=taken)
+    env.read(regs.STATUS, expect_data=0)
     await env.drain()
     env.check()
     env.finish()
