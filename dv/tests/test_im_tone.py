@@ -14,6 +14,7 @@ from bba_im_model import ImModel
 SIZES = {
     #                ci      heavy
     "samples":     (8192,   16 * st.SAMPLES_PER_MS),
+    "quiet":       (32768,  1 << 20),
 }
 
 NOISE_SIGMA = 8.0
@@ -23,6 +24,8 @@ SUPPRESSION_DB = -30.0
 ZERO_BOUND_HZ = 10e3
 LOSS_BOUND_DB = 2.0
 OFF_LOSS_DB = 8.0
+QUIET_LOSS_DB = 0.2
+BLANK_ON_AT = 4096
 
 # Reset notch settings
 WIDTH = 6
@@ -135,6 +138,51 @@ def check_loss(env: ImEnv, case: st.Case, settings: st.Settings, label: str):
 
 
 # =============================================================================
+# No interference
+# =============================================================================
+async def no_interference(env: ImEnv):
+    """Every function on, stages in AUTO: no stage engages, and at the heavy
+    size the loss against the unquantized input stays within its bound."""
+    count = st.size(SIZES, "quiet")
+    scene = tone_scene(0.0, 4, count)
+    scene.tones = []
+    rendered = scene.render()
+    settings = st.Settings(gain=st.gain_fields(2.83 / NOISE_SIGMA))
+    for stage in settings.stages:
+        stage.mode = st.MODE_AUTO
+    transfers = st.program(settings, PROGRAM_START, restart=st.RESTART_AGC)
+    cycles = st.regular_cycles(count, start=transfers[-1].cycle + 2)
+
+    # blanking goes on once the floor has settled
+    settings.blank_enable = 1
+    transfers += st.update([st.word_of(settings, st.REG_BLANK_CTRL)], int(cycles[BLANK_ON_AT]))
+    case = st.Case(st.arrivals(cycles, rendered.i, rendered.q), transfers, scene, rendered)
+    await st.run_case(env, case)
+    records = env.model.records
+    board = env.board
+
+    engaged = [number for number, record in enumerate(records) if any(record.engaged)]
+    blanked = sum(record.blank for record in records[BLANK_ON_AT:])
+    env.log.info(f"no interference: {len(engaged)} samples with a stage engaged, {blanked} of "
+                 f"{count - BLANK_ON_AT} blanked once blanking is on")
+    board.expect(not engaged, f"no interference: a stage engaged from sample {engaged[:1]}")
+    board.expect(all(record.settings.enable for record in records[BLANK_ON_AT + 1:]),
+                 "no interference: blanking not on")
+
+    start = st.SAMPLES_PER_MS
+    blocks = (count - start) // st.SAMPLES_PER_MS
+    stop = start + blocks * st.SAMPLES_PER_MS
+    loss = st.snr_loss_db(output_values(records[start:stop]), rendered.total[start:stop],
+                          np.arange(start, stop), scene.signal)
+    env.log.info(f"no interference: SNR loss {loss:.2f} dB against the unquantized input over {blocks} ms")
+    # Over a few milliseconds the estimate scatters by more than the bound,
+    # so the bound is held at the heavy size only.
+    if blocks >= 32:
+        board.expect(loss <= QUIET_LOSS_DB, f"no interference: SNR loss {loss:.2f} dB, bound {QUIET_LOSS_DB} dB")
+    env.board.fail_if_any()
+
+
+# =============================================================================
 # Tests
 # =============================================================================
 async def start(dut) -> ImEnv:
@@ -191,3 +239,9 @@ async def tone_on_from_seeded_zero(dut):
     """Stage 0 ON from a zero seeded at a tone at +1.2 MHz: the tone is down
     from the first samples, and the engagement follows at its first decision."""
     await seeded_tone(await start(dut))
+
+
+@cocotb.test()
+async def no_tone_no_engagement(dut):
+    """Noise and signal alone with the blanker on and all four stages in AUTO."""
+    await no_interference(await start(dut))
