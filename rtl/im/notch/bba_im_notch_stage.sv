@@ -36,8 +36,10 @@ module bba_im_notch_stage
   logic shift;
   logic candidate;
   logic power_sum;
-  logic average;
-  logic average_done;
+  logic average_x;
+  logic average_y;
+  logic average_x_done;
+  logic average_y_done;
   logic ratio;
   logic limit;
   logic filter;
@@ -56,9 +58,11 @@ module bba_im_notch_stage
   assign squares_xy      = run_i && (step_i == SlotWidth'(StepSquaresXy));
   assign candidate       = run_i && (step_i == SlotWidth'(StepCandidate));
   assign power_sum       = run_i && (step_i == SlotWidth'(StepPowerSum));
-  assign average         = run_i && (step_i == SlotWidth'(StepAverage));
+  assign average_x       = run_i && (step_i == SlotWidth'(StepAverageX));
+  assign average_y       = run_i && (step_i == SlotWidth'(StepAverageY));
   assign squares_za      = run_i && (step_i == SlotWidth'(StepSquaresZa));
-  assign average_done    = run_i && (step_i == SlotWidth'(StepAverageDone));
+  assign average_x_done  = run_i && (step_i == SlotWidth'(StepAverageXDone));
+  assign average_y_done  = run_i && (step_i == SlotWidth'(StepAverageYDone));
   assign ratio           = run_i && (step_i == SlotWidth'(StepRatio));
   assign limit           = run_i && (step_i == SlotWidth'(StepLimit));
   assign filter          = run_i && (step_i == SlotWidth'(StepFilter));
@@ -347,44 +351,37 @@ module bba_im_notch_stage
     end
   end
 
-  logic [   AvgWidth-1:0] avg_x_next;
-  logic [   AvgWidth-1:0] avg_y_next;
-  logic [AccAvgWidth-1:0] avg_a_next;
+  // One average unit per stage takes Ax, Ay and Aa in three different steps
+  logic                     average_start;
+  logic [  AccAvgWidth-1:0] average_old;
+  logic [AccPowerWidth-1:0] average_power;
+  logic [  AccAvgWidth-1:0] average_new;
 
-  bba_im_notch_average #(
-      .Width      (AvgWidth),
-      .SquareWidth(StagePowerWidth)
-  ) u_average_x (
-      .clk_i    (clk_i),
-      .start_i  (average),
-      .average_i(avg_x_q),
-      .power_i  (power_x_q),
-      .shift_i  (cfg_i.average),
-      .average_o(avg_x_next)
-  );
+  assign average_start = average_x || average_y || accumulate;
 
-  bba_im_notch_average #(
-      .Width      (AvgWidth),
-      .SquareWidth(StagePowerWidth)
-  ) u_average_y (
-      .clk_i    (clk_i),
-      .start_i  (average),
-      .average_i(avg_y_q),
-      .power_i  (power_y_q),
-      .shift_i  (cfg_i.average),
-      .average_o(avg_y_next)
-  );
+  always_comb begin
+    if (accumulate) begin
+      average_old   = avg_a_q;
+      average_power = power_a_q;
+    end else if (average_y) begin
+      average_old   = AccAvgWidth'(avg_y_q);
+      average_power = AccPowerWidth'(power_y_q);
+    end else begin
+      average_old   = AccAvgWidth'(avg_x_q);
+      average_power = AccPowerWidth'(power_x_q);
+    end
+  end
 
   bba_im_notch_average #(
       .Width      (AccAvgWidth),
       .SquareWidth(AccPowerWidth)
-  ) u_average_a (
+  ) u_average (
       .clk_i    (clk_i),
-      .start_i  (accumulate),
-      .average_i(avg_a_q),
-      .power_i  (power_a_q),
+      .start_i  (average_start),
+      .average_i(average_old),
+      .power_i  (average_power),
       .shift_i  (cfg_i.average),
-      .average_o(avg_a_next)
+      .average_o(average_new)
   );
 
   // ===========================================================================
@@ -439,13 +436,15 @@ module bba_im_notch_stage
   // ===========================================================================
   logic write_zero;
   logic write_last_a;
-  logic write_avg_xy;
+  logic write_avg_x;
+  logic write_avg_y;
   logic write_avg_a;
   logic write_engaged;
 
   assign write_zero    = init || (limit && update);
   assign write_last_a  = init || (adapt && active);
-  assign write_avg_xy  = init || (average_done && update);
+  assign write_avg_x   = init || (average_x_done && update);
+  assign write_avg_y   = init || (average_y_done && update);
   assign write_avg_a   = init || (accumulate_done && update);
   assign write_engaged = init || (decide && update);
 
@@ -481,13 +480,19 @@ module bba_im_notch_stage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avg_x_q      <= '0;
+      avg_x_q <= '0;
+    end else if (write_avg_x) begin
+      avg_x_q <= init ? '0 : average_new[AvgWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       avg_y_q      <= '0;
       warm_q       <= '0;
       warm_ready_q <= 1'b0;
-    end else if (write_avg_xy) begin
-      avg_x_q      <= init ? '0 : avg_x_next;
-      avg_y_q      <= init ? '0 : avg_y_next;
+    end else if (write_avg_y) begin
+      avg_y_q      <= init ? '0 : average_new[AvgWidth-1:0];
       warm_q       <= init ? '0 : warm_next;
       warm_ready_q <= !init && (warm_next >= warm_needed);
     end
@@ -497,7 +502,7 @@ module bba_im_notch_stage
     if (!rst_ni) begin
       avg_a_q <= '0;
     end else if (write_avg_a) begin
-      avg_a_q <= init ? '0 : avg_a_next;
+      avg_a_q <= init ? '0 : average_new;
     end
   end
 
