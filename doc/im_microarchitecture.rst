@@ -225,6 +225,8 @@ needs no state forwarding between samples.
 
 The steps of one stage are listed below. The multiplier products of a step
 issued in step j are read in step j + 3, and the ratio result in step j + 4.
+Each stage has one two-cycle average unit, which takes Ax, Ay and Aa in
+turn.
 
 ==== ========================================================== ==================
 Step Action                                                     Multiplier
@@ -237,14 +239,15 @@ Step Action                                                     Multiplier
 7    fdiv(2g, 2^s), clamped                                     \|x\|^2, \|y\|^2
 8    candidate zc
 10   \|x\|^2 and \|y\|^2 summed
-11   Ax and Ay, low half                                        \|zc\|^2, \|a\|^2
-12   Ax, Ay and the warm count written
-13   ratio product issued (E, or R when engaged)                ratio multiplier
-14   z written (zc, or the inward move), \|a\|^2 summed
+11   Ax, low half                                               \|zc\|^2, \|a\|^2
+12   Ax written, Ay low half
+13   Ay and the warm count written
+14   ratio product issued (E, or R when engaged), z written     ratio multiplier
+     (zc, or the inward move), \|a\|^2 summed
 15   Aa, low half                                               z x a'
 16   Aa written
-17   engagement decided and written
-18   p of the next sample written
+18   engagement decided and written, p of the next sample
+     written
 ==== ========================================================== ==================
 
 The slot owners of the shared complex multiplier in each phase of the sweep
@@ -256,7 +259,7 @@ Phases    Products           Stages    Ratio multiplier
 3 to 6    y x conj(a')       0 to 3
 7 to 10   \|x\|^2, \|y\|^2   0 to 3
 11 to 14  \|zc\|^2, \|a\|^2  0 to 3
-13 to 16                               stages 0 to 3
+14 to 17                               stages 0 to 3
 15 to 18  z x a'             0 to 3
 ========= ================== ========= =====================
 
