@@ -176,7 +176,9 @@ pointers agree.
 
 The stream side of the record FIFO is not checked here, because its data
 RAM is free. The order on the stream follows from the FIFO order checked by
-the record FIFO checker in simulation.
+the RAM FIFO checker in simulation. The dump queue of the harness is the same
+``bba_ram_fifo`` module as the record FIFO, so the queue's helpers above also
+cover the output stage of the record FIFO.
 
 Update timing
 =============

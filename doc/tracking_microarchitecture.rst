@@ -36,6 +36,17 @@ Every unit has ``clk_i`` and the synchronized ``rst_ni`` from the top, which
 holds ``bba_reset_sync``. The RAM wrappers ``bba_ram_sp`` and ``bba_ram_2p``
 map arrays over 4,096 bits to the ASAP7 macros.
 
+The dump queue and the record FIFO are both ``bba_ram_fifo``, a FIFO in the
+one-read one-write RAM wrapper. Because the RAM answers a read one cycle
+later, the FIFO keeps a head and a spare register and issues a read whenever
+the two, with the read in flight, would otherwise hold fewer than two entries
+after this cycle's pop. An entry pushed into an empty FIFO is therefore
+offered three cycles later, and the FIFO pops one entry every cycle while it
+holds three or more. The record FIFO keeps each beat's last flag in flops of
+its own (``FlagWidth``), so the 64-bit beats fill whole macro tiles, and its
+head copy of the flag is reset. The checker ``bba_ram_fifo_checker`` is bound
+to every instance.
+
 Unit ports
 ==========
 

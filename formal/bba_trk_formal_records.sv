@@ -34,6 +34,7 @@ module bba_trk_formal_records
   localparam int unsigned LatencyWidth = 6;
   localparam int unsigned PositionCount = PositionRam + QueueDepth;
   localparam int unsigned RemainingWidth = AgeWidth + 1;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
   // Every channel may have one dump and one STOPPED entry ahead in the queue
   localparam int unsigned UpdateBound =
@@ -73,17 +74,20 @@ module bba_trk_formal_records
   logic                                m_axis_tlast;
   logic         [RecordCountWidth-1:0] beats;
   logic                                dropped;
+  logic         [ QueueCountWidth-1:0] queue_count;
 
-  bba_trk_dump_queue #(
-      .Depth(QueueDepth)
+  bba_ram_fifo #(
+      .Depth(QueueDepth),
+      .Width($bits(queue_entry_t))
   ) u_dump_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push_i),
-      .push_entry_i(entry),
-      .pop_valid_o (queue_valid),
-      .pop_entry_o (queue_entry),
-      .pop_ready_i (loop_ready)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push_i),
+      .push_data_i(entry),
+      .pop_valid_o(queue_valid),
+      .pop_data_o (queue_entry),
+      .pop_ready_i(loop_ready),
+      .count_o    (queue_count)
   );
 
   bba_trk_loop u_loop (
@@ -341,12 +345,12 @@ module bba_trk_formal_records
       .spare_valid_i    (u_dump_queue.spare_valid_q),
       .spare_i          (u_dump_queue.spare_q),
       .read_pending_i   (u_dump_queue.read_pending_q),
-      .read_entry_i     (u_dump_queue.read_entry),
+      .read_entry_i     (u_dump_queue.read_data),
       .words_i          (queue_words),
       .read_ptr_i       (u_dump_queue.read_ptr_q),
       .write_ptr_i      (u_dump_queue.write_ptr_q),
       .stored_i         (u_dump_queue.stored_q),
-      .count_i          (u_dump_queue.count_q),
+      .count_i          (queue_count),
       .loop_busy_i      (u_loop.busy_q),
       .loop_step_i      (u_loop.step_q),
       .loop_channel_i   (u_loop.entry_q.channel),

@@ -34,7 +34,7 @@ latency: smtbmc yices
 wait: smtbmc bitwuzla
 
 [script]
-read_slang --top bba_trk_formal_records -G ChannelCount=3 -G QueueDepth=8 bba_trk_pkg.sv bba_trk_loop_pkg.sv bba_ram_2p.sv bba_trk_formal_regfile64.sv bba_trk_formal_regfile128.sv bba_trk_dump_queue.sv bba_trk_loop_cordic.sv bba_trk_loop_disc.sv bba_trk_loop_filter.sv bba_trk_loop_lock.sv bba_trk_loop.sv bba_trk_record_fifo.sv bba_trk_record.sv bba_trk_formal_records_pkg.sv bba_trk_formal_records_view.sv bba_trk_formal_records.sv
+read_slang --top bba_trk_formal_records -G ChannelCount=3 -G QueueDepth=8 bba_trk_pkg.sv bba_trk_loop_pkg.sv bba_ram_2p.sv bba_trk_formal_regfile64.sv bba_trk_formal_regfile128.sv bba_ram_fifo.sv bba_trk_loop_cordic.sv bba_trk_loop_disc.sv bba_trk_loop_filter.sv bba_trk_loop_lock.sv bba_trk_loop.sv bba_trk_record.sv bba_trk_formal_records_pkg.sv bba_trk_formal_records_view.sv bba_trk_formal_records.sv
 prep -top bba_trk_formal_records
 cutpoint w:u_loop.u_disc.*_o w:u_loop.u_filter.*_o w:u_loop.u_lock.*_o
 order: chformal -remove c:a_outcome_* c:a_written_whole c:a_update_* c:a_stopped_bound c:h_latency_* c:h_wait_*
@@ -52,13 +52,12 @@ outcome: opt_clean
 ../rtl/common/bba_ram_2p.sv
 bba_trk_formal_regfile64.sv
 bba_trk_formal_regfile128.sv
-../rtl/trk/corr/bba_trk_dump_queue.sv
+../rtl/common/bba_ram_fifo.sv
 ../rtl/trk/loop/bba_trk_loop_cordic.sv
 ../rtl/trk/loop/bba_trk_loop_disc.sv
 ../rtl/trk/loop/bba_trk_loop_filter.sv
 ../rtl/trk/loop/bba_trk_loop_lock.sv
 ../rtl/trk/loop/bba_trk_loop.sv
-../rtl/trk/record/bba_trk_record_fifo.sv
 ../rtl/trk/record/bba_trk_record.sv
 bba_trk_formal_records_pkg.sv
 bba_trk_formal_records_view.sv

@@ -3,6 +3,7 @@ rtl/trk/bba_trk_pkg.sv
 rtl/common/bba_reset_sync.sv
 rtl/common/bba_ram_sp.sv
 rtl/common/bba_ram_2p.sv
+rtl/common/bba_ram_fifo.sv
 rtl/common/bba_fifo.sv
 rtl/ingress/bba_sine_table.sv
 rtl/ingress/bba_mixer.sv

@@ -3,6 +3,8 @@ rtl/models/fakeregfile_64x64.sv
 rtl/models/fakeregfile_128x64.sv
 -f rtl/trk/bba_trk_rtl.f
 -f rtl/common/common_sim.f
+rtl/common/bba_ram_fifo_checker.sv
+rtl/common/bba_ram_fifo_bind.sv
 -f rtl/trk/ingress/ingress_sim.f
 -f rtl/trk/code/code_sim.f
 -f rtl/trk/channel/channel_sim.f

@@ -22,6 +22,7 @@ module bba_trk_correlator
   // ===========================================================================
   localparam int unsigned ProductWidth = MixWidth + 1;
   localparam int unsigned WideWidth = AccWidth + 1;
+  localparam int unsigned QueueCountWidth = $clog2(DumpQueueDepth + 1);
   localparam logic signed [AccWidth-1:0] AccMax = {1'b0, {(AccWidth - 1) {1'b1}}};
   localparam logic signed [AccWidth-1:0] AccMin = {1'b1, {(AccWidth - 1) {1'b0}}};
 
@@ -40,28 +41,29 @@ module bba_trk_correlator
     dump_info_t                 info;
   } op_data_t;
 
-  op_flags_t                       op_flags_s1;
-  op_data_t                        op_data_s1;
-  logic                            op_any;
+  op_flags_t                          op_flags_s1;
+  op_data_t                           op_data_s1;
+  logic                               op_any;
 
-  sums_t                           acc_sums_q       [ChannelCount];
-  logic         [   CorrCount-1:0] acc_saturated_q  [ChannelCount];
-  sums_t                           base_sums;
-  logic         [   CorrCount-1:0] base_saturated;
-  sums_t                           next_sums;
-  logic         [   CorrCount-1:0] next_saturated;
-  logic signed  [ProductWidth-1:0] product_i        [   CorrCount];
-  logic signed  [ProductWidth-1:0] product_q        [   CorrCount];
-  logic         [   CorrCount-1:0] clip_i;
-  logic         [   CorrCount-1:0] clip_q;
-  logic                            acc_write;
-  sums_t                           stored_sums;
-  logic         [   CorrCount-1:0] stored_saturated;
+  sums_t                              acc_sums_q       [ChannelCount];
+  logic         [      CorrCount-1:0] acc_saturated_q  [ChannelCount];
+  sums_t                              base_sums;
+  logic         [      CorrCount-1:0] base_saturated;
+  sums_t                              next_sums;
+  logic         [      CorrCount-1:0] next_saturated;
+  logic signed  [   ProductWidth-1:0] product_i        [   CorrCount];
+  logic signed  [   ProductWidth-1:0] product_q        [   CorrCount];
+  logic         [      CorrCount-1:0] clip_i;
+  logic         [      CorrCount-1:0] clip_q;
+  logic                               acc_write;
+  sums_t                              stored_sums;
+  logic         [      CorrCount-1:0] stored_saturated;
 
-  logic                            push_s2;
-  queue_entry_t                    entry_s2;
-  logic                            push_s1;
-  queue_entry_t                    entry_s1;
+  logic                               push_s2;
+  queue_entry_t                       entry_s2;
+  logic                               push_s1;
+  queue_entry_t                       entry_s1;
+  logic         [QueueCountWidth-1:0] queue_count;
 
   // ===========================================================================
   // Op register
@@ -206,16 +208,22 @@ module bba_trk_correlator
   // ===========================================================================
   // Dump queue
   // ===========================================================================
-  bba_trk_dump_queue #(
-      .Depth(DumpQueueDepth)
+  bba_ram_fifo #(
+      .Depth(DumpQueueDepth),
+      .Width($bits(queue_entry_t))
   ) u_dump_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push_s2),
-      .push_entry_i(entry_s2),
-      .pop_valid_o (corr_loop_valid_o),
-      .pop_entry_o (corr_loop_entry_o),
-      .pop_ready_i (loop_corr_ready_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push_s2),
+      .push_data_i(entry_s2),
+      .pop_valid_o(corr_loop_valid_o),
+      .pop_data_o (corr_loop_entry_o),
+      .pop_ready_i(loop_corr_ready_i),
+      .count_o    (queue_count)
   );
+
+  // Each channel holds at most two entries, so the queue never fills
+  logic unused_queue_count;
+  assign unused_queue_count = ^queue_count;
 
 endmodule

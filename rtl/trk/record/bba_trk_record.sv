@@ -124,6 +124,7 @@ module bba_trk_record
   logic                                   push;
   logic            [       BeatWidth-1:0] push_data;
   logic            [RecordCountWidth-1:0] fifo_beats;
+  logic                                   fifo_last;
   header_beat_t                           header_beat;
   stopped_beat_t                          stopped_beat;
   flags_beat_t                            flags_beat;
@@ -293,20 +294,24 @@ module bba_trk_record
   // ===========================================================================
   // Record FIFO
   // ===========================================================================
-  bba_trk_record_fifo #(
-      .Depth(RecordFifoBeats)
+  // The last flag rides beside the beat in flops, so the beats fill whole
+  // 64-bit macro tiles
+  bba_ram_fifo #(
+      .Depth    (RecordFifoBeats),
+      .Width    (BeatWidth + 1),
+      .FlagWidth(1)
   ) u_fifo (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .push_i         (push),
-      .push_data_i    (push_data),
-      .push_last_i    (last_beat),
-      .m_axis_tvalid_o(m_axis_tvalid_o),
-      .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tdata_o (m_axis_tdata_o),
-      .m_axis_tlast_o (m_axis_tlast_o),
-      .beats_o        (fifo_beats)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push),
+      .push_data_i({last_beat, push_data}),
+      .pop_valid_o(m_axis_tvalid_o),
+      .pop_data_o ({fifo_last, m_axis_tdata_o}),
+      .pop_ready_i(m_axis_tready_i),
+      .count_o    (fifo_beats)
   );
+
+  assign m_axis_tlast_o = m_axis_tvalid_o && fifo_last;
 
   assign record_control_beats_o = fifo_beats;
 

@@ -1,4 +1,2 @@
-rtl/trk/record/bba_trk_record_fifo_checker.sv
-rtl/trk/record/bba_trk_record_fifo_bind.sv
 rtl/trk/record/bba_trk_record_checker.sv
 rtl/trk/record/bba_trk_record_bind.sv

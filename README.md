@@ -293,6 +293,3 @@ Tracking channel bank:
   loop gain of one word per discriminator step is the largest, so an FLL pull
   in from 0.2/T at the tests' 31 us integrations takes about 140 dumps. At
   T = 1 ms the bandwidths of the plan are in range.
-- The dump queue and the record FIFO repeat the same prefetching read stage
-  around the one-read one-write RAM wrapper. A shared FIFO module could serve
-  both.
