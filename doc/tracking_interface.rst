@@ -212,7 +212,7 @@ where stated.
 Register                Bits    Field               Description
 ======================= ======= =================== ======================================
 ``ID``                  31:16   ``BLOCK``           0xBBA1
-``ID``                  15:8    ``VERSION``         0x01 (major in 15:12, minor in 11:8)
+``ID``                  15:8    ``VERSION``         0x10, release 1.0 (major in 15:12, minor in 11:8)
 ``ID``                  4:0     ``CHANNELS``        ``ChannelCount``
 ``STATUS``              4       ``INTERNAL_ERROR``  a loop update missed its sample
 ``STATUS``              3       ``SAMPLE_LOST``     a sample was lost at the input

@@ -70,7 +70,7 @@
 #define BBA_TRK_ID_BLOCK_VALUE                  0xBBA1u
 #define BBA_TRK_ID_VERSION_SHIFT                8u
 #define BBA_TRK_ID_VERSION_MASK                 0x0000FF00u
-#define BBA_TRK_ID_VERSION_VALUE                0x01u
+#define BBA_TRK_ID_VERSION_VALUE                0x10u
 #define BBA_TRK_ID_VERSION_MAJOR(v)             (((v) >> 4) & 0xFu)
 #define BBA_TRK_ID_VERSION_MINOR(v)             ((v) & 0xFu)
 #define BBA_TRK_ID_CHANNELS_SHIFT               0u

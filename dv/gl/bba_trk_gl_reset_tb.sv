@@ -25,7 +25,7 @@ module bba_trk_gl_reset_tb #(
   // ID register of the default build
   localparam logic [ApbAddrWidth-1:0] IdAddress = 14'h0000;
   localparam logic [15:0] IdBlock = 16'hBBA1;
-  localparam logic [7:0] IdVersion = 8'h01;
+  localparam logic [7:0] IdVersion = 8'h10;
   localparam logic [4:0] IdChannels = 5'd24;
   localparam logic [ApbDataWidth-1:0] IdValue = {IdBlock, IdVersion, 3'b0, IdChannels};
 

@@ -714,7 +714,7 @@ def test_unmapped_and_misaligned_offsets():
 
 def test_read_only_registers_ignore_writes():
     model = tm.TrkModel(channel_count=5)
-    assert model.apb_read(tm.REG_ID) == (0xBBA10105, False)
+    assert model.apb_read(tm.REG_ID) == (0xBBA11005, False)
     for addr in (tm.REG_ID, tm.REG_SAMPLE_COUNT, tm.REG_RECORD_STATUS, tm.REG_ACTIVE, 0x0080 + 32 * 2 + 8,
                  channel_base(1) + tm.CH_STATUS):
         before = model.apb_read(addr)

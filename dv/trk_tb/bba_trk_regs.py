@@ -64,7 +64,7 @@ RUN_TIME_FIELDS = (CH_LOOP, CH_LOCK, CH_FREQ_LEVEL, CH_SIGNAL_LEVEL)
 # Fields
 # =============================================================================
 ID_BLOCK = 0xBBA1
-ID_VERSION = 0x01
+ID_VERSION = 0x10
 
 STATUS_WATERMARK = 1 << 0
 STATUS_CHANNEL_CHANGE = 1 << 1

@@ -100,7 +100,7 @@ package bba_trk_pkg;
   localparam int unsigned ApbAddrWidth = 14;
   localparam int unsigned ApbDataWidth = 32;
   localparam logic [15:0] BlockId = 16'hBBA1;
-  localparam logic [7:0] Version = 8'h01;
+  localparam logic [7:0] Version = 8'h10;  // release 1.0
   localparam int unsigned StatusWidth = 5;
 
   // ===========================================================================

@@ -17,9 +17,10 @@ with its own top, registers, specification and tests.
 - The tracking channel bank (`bba_trk_top`) tracks up to 24 signals, each
   with its own carrier and code NCOs, early, prompt and late correlators and
   an FLL-assisted PLL and a DLL closed in hardware, with vector-tracking
-  aiding and open-loop measurement. Its ID register reports version 0x01. It
-  is built, tested bit-exact against its model, and placed and routed on
-  ASAP7 at 392.832 MHz with its routed netlist proved equal to the RTL.
+  aiding and open-loop measurement. It is release 1.0: the ID register
+  reports version 0x10, it is tested bit-exact against its model, and it is
+  placed and routed on ASAP7 at 392.832 MHz with its routed netlist proved
+  equal to the RTL.
 
 # Acquisition engine
 
