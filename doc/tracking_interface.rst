@@ -635,6 +635,38 @@ set. The loop words Wl' and Vl' take effect on the first sample n that the
 channel processes with n - (d + 128) >= 0. The update is ready before that
 sample in every case. If it were not, ``INTERNAL_ERROR`` would be set.
 
+Status timing
+-------------
+
+A register shows a value in cycle x when a read whose access phase is in
+cycle x returns it. The cycles below follow from the port timing alone,
+because records never wait for the stream.
+
+A channel writes its dump into the loop processor's queue in cycle t, its own
+cycle of the sweep that carries the dump's last sample d (section 3). It
+writes a STOPPED entry in its cycle of the sweep given in section 6.3. The
+processor takes the entries of all channels one at a time, in the order in
+which they were written. It takes an entry written in cycle t in cycle q, the
+first cycle at or after t + 12 in which it is free. For a dump taken in
+cycle q:
+
+- ``CH_STATUS`` shows the update's ``STAGE``, ``PHASE_LOCK``, ``FREQ_LOCK``
+  and ``SIGNAL_LOST`` from cycle q + 42, and the channel's earlier values up
+  to cycle q + 41.
+- When the update changes the stage or the lost flag, the channel's bit of
+  ``CHANGE`` and ``CHANNEL_CHANGE`` are set from cycle q + 43.
+- The dump record goes to the record unit in cycle q + 42, and the processor
+  is free again from cycle q + 43.
+
+A STOPPED entry taken in cycle q goes to the record unit in cycle h, the
+first cycle at or after q + 1 in which the record unit can take a record, and
+the processor is free again from cycle h + 1. The record unit can take the
+next record 10 cycles after it took a dump record and 2 cycles after it took
+a STOPPED record. A dump record always finds it ready.
+
+With nothing ahead in the queue, q = t + 12, so ``CH_STATUS`` changes in
+cycle t + 54 and ``CHANGE`` in cycle t + 55.
+
 Records
 =======
 

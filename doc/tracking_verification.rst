@@ -40,6 +40,11 @@ Part                                 Function
                                      bit-exact comparison by sequence number,
                                      with drops accounted by the DROPS field
 ``dv/trk_tb/bba_trk_openloop.py``    open-loop NCO prediction for vector mode
+``dv/trk_tb/bba_trk_timing.py``      the loop processor's schedule of the
+                                     specification: the cycle in which
+                                     ``CH_STATUS`` and ``CHANGE`` show each
+                                     dump's update, from the port timing and
+                                     the model's records
 ``dv/trk_unit/loop/``                unit testbench of the loop processor
 ``dv/trk_unit/corr/``                unit testbench of the correlators
 ==================================== ==========================================
@@ -73,8 +78,10 @@ regs         reset values, ID, masks and strobes, unmapped and unaligned
              offsets, every PSLVERR case of the specification, W1C with an event
              in the same cycle, the interrupt, the sample count in every
              cycle, the code store window while channels fetch and writes
-             placed between fetches, CHANGE set and cleared; also run on a
-             five-channel build (``test-trk-regs-small``)
+             placed between fetches, CHANGE set and cleared, and
+             ``CH_STATUS`` and ``CHANGE`` on the cycle of each update and on
+             the cycle before for four channels whose dumps meet in the
+             queue; also run on a five-channel build (``test-trk-regs-small``)
 track        noiseless pull-in from 0.2/T at 45 degrees to the lock stage and
              tracking with closed loops, one data and one pilot channel
 many         24 channels on one slot at the largest code word dumping on one
@@ -99,7 +106,9 @@ stream       the record FIFO full with TREADY low, drops counted, channels
 reset        reset alone in mid-traffic and with a full input FIFO and a
              stopping channel, an APB access and a sample in the first cycle
              after reset, and a burst of register reads from that cycle on
-random       random APB, backpressure and traffic on three fixed seeds
+random       random APB, backpressure and traffic on three fixed seeds, with
+             ``CH_STATUS`` and ``CHANGE`` read on the cycle of a coming
+             update, or on the cycle before, after every third command
 loops        PLL and DLL jitter of 8 channels handed over in lock at 40 dB-Hz
              and T = 1 ms, and the code and carrier phase of 4 noiseless
              channels in lock against the signal generator's truth
@@ -139,6 +148,32 @@ the quantization loss of the specification, FLL pull-in from 0.2/T in 20
 seeds, a 5 Hz PLL through a 4 g step with and without aiding, vector mode
 against the aiding, and the code and carrier phase of the records on a
 noiseless signal against the signal generator's truth.
+
+Status timing
+=============
+
+``CH_STATUS`` and ``CHANGE`` are checked on the cycles of the specification's
+status timing. For each dump in the model's records, the testbench takes the
+cycle in which the channel processes the dump's last sample from the sweep
+rules, and runs the loop processor's schedule over all dumps in that order to
+find the cycle q + 42 of the update. The channel's ``CHANGE`` bit is cleared
+first, and then each check reads two registers in consecutive transfers,
+whose access phases lie two cycles apart, by one of three plans that the
+tests take in turn:
+
+- ``CH_STATUS`` in cycle q + 41, with the channel's earlier update bits, and
+  ``CHANGE`` in cycle q + 43, set if the update changes the stage or the
+  lost flag;
+- ``CH_STATUS`` in cycle q + 42, with the update's bits, and ``CHANGE`` in
+  cycle q + 44;
+- ``CHANGE`` in cycle q + 42, still clear, and ``CH_STATUS`` in cycle q + 44.
+
+The update bits and the change come from the model's dump records. Each read
+must complete in its planned cycle. The schedule leaves out STOPPED entries,
+so the random test checks only an update at least 2,500 cycles after its
+last stop command, when no STOPPED entry can still wait in the queue, and
+only when the channel has no other update between the clearing write and the
+checked one.
 
 Not covered
 ===========

@@ -17,6 +17,13 @@ RUN_TIME_WINDOW = 6
 SPARE_PROFILE = 3
 BURST = 5
 
+# Status probes look this far ahead, start this far from their clearing write
+# and stay clear of a STOPPED entry, which can wait behind 24 dumps
+STATUS_HORIZON = 3000
+STATUS_MARGIN = 40
+STOP_CLEARANCE = 2500
+STATUS_PROBE_EVERY = 3
+
 
 def random_run(rng) -> "bba_trk_model.RunCfg":
     """Run-time fields that never name the spare profile."""
@@ -84,6 +91,31 @@ async def safe_access(bench, rng, accesses, channels=(), window: int = RUN_TIME_
     return False
 
 
+async def status_probe(bench, plan: int, last_stop: int) -> bool:
+    """Clear CHANGE, then check CH_STATUS and CHANGE around the first coming
+    update that no STOPPED entry can delay and whose channel has no other
+    update before it. The model takes the samples up to the horizon, so the
+    probe returns after it."""
+    horizon = bench.cycle() + STATUS_HORIZON
+    if horizon >= bench.last_sample_cycle():
+        return False
+    cleared = (await bench.write(regs.CHANGE, 0xFFFFFF)).done_cycle
+    earliest = bench.cycle() + STATUS_MARGIN
+    events = bench.status_events(horizon)
+    coming = [event for event in events if event.cycle >= cleared]
+    checked = False
+    for event in coming:
+        if event.cycle < earliest or event.cycle - last_stop < STOP_CLEARANCE:
+            continue
+        if any(other.channel == event.channel and other.cycle < event.cycle for other in coming):
+            continue
+        await bench.check_status_cycles(events, event, plan)
+        checked = True
+        break
+    await bench.env.wait_until(horizon)
+    return checked
+
+
 async def random_traffic(dut, seed: int, periods: int):
     rng = np.random.default_rng([0x7A4D, seed])
     bench = await new_bench(dut)
@@ -124,10 +156,17 @@ async def random_traffic(dut, seed: int, periods: int):
     bench.play(jittered_cycles(rng, bench.next_free_cycle(), total, burst_every),
                i_values, q_values)
 
-    # Random commands until the stream is nearly over
+    # Random commands until the stream is nearly over, with a status probe
+    # after every few of them
     end = bench.epoch.samples[-period // 2][0]
     stopped = []
+    last_stop = 0
+    probes = 0
+    rounds = 0
     while bench.cycle() < end:
+        rounds += 1
+        if rounds % STATUS_PROBE_EVERY == 0 and await status_probe(bench, probes, last_stop):
+            probes += 1
         bench.env.set_ready_pattern([int(bit) for bit in rng.random(int(rng.integers(1, 40)))
                                      < rng.uniform(0.1, 1.0)])
         action = rng.random()
@@ -158,6 +197,7 @@ async def random_traffic(dut, seed: int, periods: int):
         elif action < 0.7 and channel not in stopped:
             await bench.stop_channel(channel)
             stopped.append(channel)
+            last_stop = bench.cycle()
         elif action < 0.8 and stopped:
             channel = stopped.pop(0)
             await bench.wait_idle([channel])
@@ -184,6 +224,7 @@ async def random_traffic(dut, seed: int, periods: int):
     bench.log.info(f"seed {seed}: {len(active)} channels, lost samples "
                    f"{bench.epoch.lost_numbers()}, {summaries[-1]}")
     bench.board.expect(summaries[-1]["matched"] > 2 * len(active), "too few records")
+    bench.board.expect(probes >= 3, f"only {probes} status probes")
     bench.finish()
 
 

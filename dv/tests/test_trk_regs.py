@@ -8,7 +8,7 @@ import numpy as np
 import bba_trk_regs as regs
 import bba_trk_scenes as scenes
 from bba_trk_bench import make_access
-from bba_trk_flow import configure, default_run, new_bench, read_all, stream
+from bba_trk_flow import configure, default_run, new_bench, read_all, stop_all, stream
 
 SWEEP = 24
 
@@ -428,6 +428,43 @@ async def change_bits_and_clearing_writes(dut):
     await bench.stop_channel(last)
     await bench.wait_idle([0, last])
     await bench.settle(200)
+    bench.check_records()
+    bench.finish()
+
+
+@cocotb.test()
+async def status_and_change_on_their_cycles(dut):
+    """CH_STATUS and CHANGE read in the cycle of each update and in the cycle
+    before, for four channels whose dumps meet in the loop processor's queue."""
+    bench = await new_bench(dut)
+    slot = scenes.slot_config(127, seed=29)
+    await configure(bench, {0: slot})
+    signal = scenes.Signal(slot, chip=60, frac=0, code_word=1 << 30, carrier=0.01, amplitude=2.0)
+    last = bench.channel_count - 1
+
+    # Two forced lock stages and a lost flag change on the first update
+    runs = {0: default_run(auto=0, force_stage=1), 1: default_run(),
+            2: default_run(auto=0, force_stage=1),
+            last: default_run(signal_level=0xFFFFFFFF, demote=1)}
+    for channel, run in runs.items():
+        config = scenes.channel_for(signal, 16, tag=0x400 + channel, slot=0)
+        await bench.setup_channel(channel, config, run)
+        await bench.start_channel(channel, timed=True)
+    stream(bench, [signal], 300 + 2 * 508, noise=0.5, seed=7)
+
+    # The model takes every sample now, so the CHANGE clears bypass it
+    events = bench.status_events(bench.last_sample_cycle() + 1)
+    bench.board.expect(len(events) == 4 * 3, f"{len(events)} updates, 12 expected")
+    bench.board.expect(sum(event.change for event in events) == 3,
+                       "three updates with a change expected")
+    for plan, event in enumerate(events):
+        if plan % len(runs) == 0:
+            await bench.write(regs.CHANGE, 0xFFFFFF, setup_cycle=event.cycle - 40, model=False)
+        await bench.check_status_cycles(events, event, plan)
+
+    await bench.wait_played()
+    await stop_all(bench, list(runs))
+    await bench.settle()
     bench.check_records()
     bench.finish()
 

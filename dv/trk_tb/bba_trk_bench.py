@@ -8,6 +8,7 @@ from cocotb.triggers import Timer
 from model import bba_trk_model
 
 import bba_trk_regs as regs
+import bba_trk_timing as timing
 from bba_trk_env import CLOCK_PERIOD_NS, Access, TestbenchError, TrkEnv
 from bba_trk_ingress import Ingress
 from bba_trk_scoreboard import KIND_DUMP, Scoreboard, parse_record
@@ -375,6 +376,58 @@ class TrkBench:
         return [fields["dump_sample"] for fields in self.model_records(high + 1)
                 if fields["kind"] == KIND_DUMP and low <= fields["dump_sample"] <= high
                 and (channel is None or fields["channel"] == channel)]
+
+    # =========================================================================
+    # Status timing
+    # =========================================================================
+    def status_events(self, horizon: int) -> list:
+        """Status events of every dump of this epoch on a sample taken before the
+        horizon cycle. The model takes those samples now, so every later access
+        must come after the horizon."""
+        epoch = self.epoch
+        model = self.model_in(epoch)
+        count = epoch.count_before(horizon)
+        epoch.feed(model, count)
+        return timing.status_events(epoch, model.records(count=count))
+
+    async def check_status_cycles(self, events, event, plan: int):
+        """Read CH_STATUS and CHANGE of the event's channel on the cycles of one
+        plan around its update, and check the update bits and the CHANGE bit.
+
+        The channel's CHANGE bit must be clear before the update. APB reads
+        complete every other cycle, so each plan reads twice:
+        0. CH_STATUS in the cycle before the update, CHANGE in the cycle it is set
+        1. CH_STATUS in the cycle of the update, CHANGE two cycles later
+        2. CHANGE in the cycle before it is set, CH_STATUS two cycles later
+        """
+        status = regs.channel_register(event.channel, regs.CH_STATUS)
+        plans = (((status, -1), (regs.CHANGE, 1)), ((status, 0), (regs.CHANGE, 2)),
+                 ((regs.CHANGE, 0), (status, 2)))
+        reads = plans[plan % len(plans)]
+        before = timing.status_before(events, event)
+        accesses = [make_access(reads[0][0], False, setup_cycle=event.cycle + reads[0][1] - 1),
+                    make_access(reads[1][0], False)]
+        if accesses[0].setup_cycle <= self.cycle() + 2:
+            raise TestbenchError(f"status update in cycle {event.cycle} is too close")
+        await self.apb(accesses)
+        label = f"channel {event.channel} dump {event.sample}, update in cycle {event.cycle}"
+        self.log.info(f"{label}: " + ", ".join(
+            f"{'CHANGE' if address == regs.CHANGE else 'CH_STATUS'} 0x{access.read_data:08x} "
+            f"in cycle {access.done_cycle}" for access, (address, _) in zip(accesses, reads)))
+        for access, (address, offset) in zip(accesses, reads):
+            cycle = event.cycle + offset
+            self.board.expect(access.done_cycle == cycle, f"{label}: read in cycle "
+                              f"{access.done_cycle}, {cycle} planned")
+            if address == regs.CHANGE:
+                bit = (access.read_data >> event.channel) & 1
+                expected = int(event.change and cycle >= event.change_cycle)
+                self.board.expect(bit == expected, f"{label}: CHANGE bit {bit} in cycle "
+                                  f"{cycle}, {expected} expected")
+            else:
+                bits = access.read_data & timing.STATUS_UPDATE_MASK
+                expected = event.status if cycle >= event.cycle else before
+                self.board.expect(bits == expected, f"{label}: CH_STATUS update bits "
+                                  f"0x{bits:02x} in cycle {cycle}, 0x{expected:02x} expected")
 
     async def settle(self, cycles: int = RECORD_SETTLE_CYCLES):
         """Wait until the last sample is played and every record is out.

@@ -287,9 +287,6 @@ Tracking channel bank:
 - Timestamps across the wrap of the sample counter are checked on the model
   only, because the counter counts samples and the block would need 2^32 of
   them.
-- The specification bounds neither when `CH_STATUS` shows the locks of an
-  update nor when `CHANGE` is set, so the tests compare those only after the
-  update has certainly landed.
 - With the plan's coefficient format (16-bit mantissa, shift 0 to 63) the
   loop gain of one word per discriminator step is the largest, so an FLL pull
   in from 0.2/T at the tests' 31 us integrations takes about 140 dumps. At
