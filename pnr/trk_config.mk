@@ -47,6 +47,7 @@ export CORE_UTILIZATION      = 50
 export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export MACRO_PLACE_HALO      = 2 2
+export MACRO_PLACEMENT_TCL   = $(CONFIG_DIR)/trk_macros.tcl
 export PLACE_DENSITY         = 0.65
 
 # =============================================================================
