@@ -163,7 +163,11 @@ the test plan in `doc/tracking_verification.rst` and the C register header is
 Each figure names the target that measured it. The loop targets are those of
 the tracking plan. Their long runs are made on the bit-exact model and
 repeated on the RTL at a reduced length, and the RTL's records equal the
-model's bit for bit in every top-level test.
+model's bit for bit in every top-level test. For release 1.0 every target
+below was run again except `make model-targets` and `make test-heavy-trk`.
+Their figures are from the RTL before the dump queue and the record FIFO
+became one shared FIFO, a change that left every record and its cycle at the
+ports unchanged, and the model changed only in its ID value.
 
 | Figure | Target | Result |
 |---|---|---|
@@ -171,6 +175,7 @@ model's bit for bit in every top-level test.
 | 24 channels dumping on one sample at a code word of 2^30, APB load of another slot | `make test-trk-many` | bit-exact, no lost sample, code store access waited at most 29 cycles (bound 128) |
 | noiseless pull-in from 0.2/T at 45 degrees | `make test-trk-track` | lock stage from dump 142 (data) and 143 (pilot), held to the end |
 | loop update, pop to update in effect (limit 512 cycles, one per 64) | `make test-trk-unit-loop` | 42 cycles, an entry waits at most 51 cycles |
+| `CH_STATUS` and `CHANGE` on the cycle of the specification's status timing and on the cycle before | `make test-trk-regs`, `make test-trk-regs-small`, `make test-trk-random` | 12 updates on each build, four channels meeting in the queue, and 46 updates in the three random seeds, every read completed in its planned cycle with the predicted value |
 | PLL phase jitter at 40 dB-Hz, T = 1 ms, against theory (within 25%) | `make model-targets` | 0.00542 against 0.00527 cycles (ratio 1.028), 16 seeds x 5,800 dumps |
 | DLL code jitter at 40 dB-Hz, T = 1 ms (within 25%) | `make model-targets` | 0.01046 against 0.01113 chips (ratio 0.939) |
 | quantization loss, measured against the stated 0.104 dB | `make model-targets` | 0.112 dB |
@@ -182,13 +187,13 @@ model's bit for bit in every top-level test.
 | measurements on the RTL, 4 noiseless channels in lock, 10 dumps (0.01 chip, 0.02 cycle) | `make test-heavy-trk-loops` | bit-exact, code 0.00006 chip, carrier 0.00023 cycle |
 | FLL pull-in on the RTL from 0.2/T at 40 dB-Hz, 8 channels, 40 dumps | `make test-heavy-trk-pull` | bit-exact with the model, whose run alone on the same samples reached the lock stage with phase lock at dumps 138 to 240 in every channel |
 | 4 g step on the RTL with and without aiding, 60 dumps, and vector mode | `make test-heavy-trk-aiding` | bit-exact, aided channel held within 0.036 cycle, unaided channel passed a quarter cycle 54 dumps after the step, 0 vector-mode mismatches in 61 dumps |
-| RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-trk` (`make coverage`) | 99.3% of lines, 99.1% of branches, 47 of 47 cover points |
-| deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-trk` (`make mutants`) | 30 rows: 25 killed, 4 proved equivalent, 1 waived with its reason; 2 drawn rows that did not build were replaced |
+| RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-trk` (`make coverage`) | 99.3% of lines, 99.2% of branches, 47 of 47 cover points |
+| deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-trk` (`make mutants`) | 30 rows: 25 killed, 4 proved equivalent, 1 waived with its reason; 2 drawn rows that did not build and 1 whose file the shared FIFO replaced were redrawn |
 | formal properties at three channels | `make formal-trk` | sample order, record order, one outcome per record, update latency and queue wait all proved unbounded (`doc/tracking_formal.rst`) |
-| synthesis | `make synth-trk` | 188,484 cells, 45,016 flops, 16 macros, worst slack +272.2 ps at 2,546 ps |
-| cells per unit, from a run that keeps the unit borders (187,391 cells) | `make synth-trk` | channel 86,629, control 48,245, loop 23,326, correlator 16,229, record 5,835, code store 1,237, ingress 861, top 5,029 |
-| layout at 2,546 ps, WC and BC | `make pnr-trk` | 222,063 standard cells and 16 macros, die 73,914 um^2, utilization 53.3%, setup slack +146.8 / +565.5 ps, hold slack +53.9 / +12.8 ps, 0 router DRC violations, 0 of 216,427 nets unrouted |
-| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (188,484 and 213,354 cells, 114 and 140 s) |
+| synthesis | `make synth-trk` | 186,710 cells, 45,016 flops, 16 macros, worst slack +368.0 ps at 2,546 ps |
+| cells per unit, from a run that keeps the unit borders (186,496 cells) | `make synth-trk` | channel 86,531, control 47,913, loop 23,152, correlator 15,705, record 5,838, code store 1,231, ingress 858, top 5,268 |
+| layout at 2,546 ps, WC and BC | `make pnr-trk` | 219,026 standard cells and 16 macros, die 73,744 um^2, utilization 53.2%, setup slack +214.0 / +596.5 ps, hold slack +45.3 / +11.7 ps, 0 router DRC violations, 0 of 213,644 nets unrouted |
+| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (186,710 and 210,557 cells, 157 and 187 s) |
 | gate-level test, synthesized netlist from a random start state | `make gl-trk-test` | two channels with closed loops, 3 dumps each, stops and 78 register reads, every record and read bit-exact with the model |
 | gate-level reset, synthesized netlist from an unknown state | `make gl-trk-reset` | the control outputs known on every cycle and low in reset, ID read in the first cycle after each of two resets |
 
@@ -206,7 +211,7 @@ model's bit for bit in every top-level test.
 | `dv/gl/` | reset testbench of the synthesized netlist |
 | `doc/` | specifications, microarchitecture, proofs, test plans and the design review of both blocks |
 | `syn/` | constraints and the synthesis summary script |
-| `pnr/` | layout settings of both builds for the stock OpenROAD flow, its hooks and the layout report reader |
+| `pnr/` | layout settings of both builds for the stock OpenROAD flow, the tracking bank's macro places, its hooks and the layout report reader |
 | `formal/` | SymbiYosys proofs of both blocks |
 | `scripts/` | generators of the two constant tables, the mutant draw and run, the test summary |
 | `tools/` | everything that names the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
@@ -284,6 +289,10 @@ Tracking channel bank:
   run only under `make test-heavy-trk`. The RTL's 40 dumps of pull-in equal
   the model's first 40, and the lock stage with phase lock (from dump 138 to
   240) is reached by the model alone on the same samples.
+- The status timing is checked for dumps only. The testbench's schedule
+  leaves out STOPPED entries, so the tests check no update that a STOPPED
+  entry delays, and the specification's rule for STOPPED entries is
+  unchecked.
 - Timestamps across the wrap of the sample counter are checked on the model
   only, because the counter counts samples and the block would need 2^32 of
   them.
