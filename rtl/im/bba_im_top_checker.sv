@@ -21,7 +21,8 @@ module bba_im_top_checker
     input logic sweep_start
 );
 
-  localparam logic [OutputWidth-1:0] OutputMin = OutputWidth'(-OutputMax);
+  // -8, the one value that the symmetric range leaves out
+  localparam logic [OutputWidth-1:0] OutputForbidden = {1'b1, {(OutputWidth - 1) {1'b0}}};
 
   // ===========================================================================
   // Outputs in reset
@@ -41,28 +42,23 @@ module bba_im_top_checker
   // ===========================================================================
   // APB handshake
   // ===========================================================================
+  // The reset is taken as sampled, not through disable iff, because disable
+  // iff sees the released reset already at its releasing edge.
   a_no_wait_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> pready_o);
+  assert property (@(posedge clk_i) rst_ni && psel_i && penable_i |-> pready_o);
 
   a_error_with_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o && psel_i && penable_i);
+  assert property (@(posedge clk_i) rst_ni && pslverr_o |-> pready_o && psel_i && penable_i);
 
   // ===========================================================================
   // Output samples
   // ===========================================================================
   a_output_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_valid_o |-> $signed(
-      sample_i_o
-  ) >= $signed(
-      OutputMin
-  ) && $signed(
-      sample_q_o
-  ) >= $signed(
-      OutputMin
-  ));
+  assert property (@(posedge clk_i) rst_ni && sample_valid_o |->
+      sample_i_o != OutputForbidden && sample_q_o != OutputForbidden);
 
   a_output_zero_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sample_valid_o |->
+  assert property (@(posedge clk_i) rst_ni && !sample_valid_o |->
       sample_i_o == '0 && sample_q_o == '0);
 
   // ===========================================================================
@@ -81,7 +77,6 @@ module bba_im_top_checker
   end
 
   a_output_at_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sample_valid_o == accepted_q[LatencyCycles-1]);
+  assert property (@(posedge clk_i) rst_ni |-> sample_valid_o == accepted_q[LatencyCycles-1]);
 
 endmodule
