@@ -18,7 +18,9 @@ SIZES = {
     "step_before":    (2048,   16384),
     "step_after":     (8192,   1 << 18),
     "off":            (6144,   16384),
+    "false":          (12288,  1 << 20),
 }
+FALSE_BOUND = 0.2
 
 PROGRAM_START = 4
 NOISE_SIGMA = 8.0
@@ -119,6 +121,35 @@ async def lowest_settings(env: ImEnv):
     env.log.info(f"T = 4, f = 4: mean floor {floor / 2 ** 16:.1f}, noise power {2 * NOISE_SIGMA ** 2:.0f}")
     board.expect(0.5 * 2 * NOISE_SIGMA ** 2 < floor / 2 ** 16 < 2 * NOISE_SIGMA ** 2,
                  f"T = 4, f = 4: mean floor {floor / 2 ** 16:.1f} outside half to one noise power")
+    board.fail_if_any()
+
+
+# =============================================================================
+# False blanking at f = 8
+# =============================================================================
+async def false_blanking(env: ImEnv, factor: int):
+    """Noise alone: the exceeding rate against the float blanker, and at the
+    heavy size within 20% of e^-T."""
+    label = f"T = {factor / 256:g}, f = 8"
+    count = st.size(SIZES, "false")
+    enable_at = 16 << 8
+    settings = st.Settings(blank_enable=1, factor=factor, floor_shift=8)
+    scene = st.Scene(count=count, noise_sigma=20.0, seed=25 + factor)
+    case = noise_case(scene, settings, enable_at)
+    await st.run_case(env, case)
+    records = [record for record in env.model.records[enable_at + 1:] if not record.suspended]
+    board = env.board
+
+    exceeded = int(flags(records, "exceeded").sum())
+    reference = float_blanker(case, settings, enable_at)
+    expected = float(reference.exceeded[1:].sum())
+    theory = math.exp(-factor / 256.0) * len(records)
+    env.log.info(f"{label}: {exceeded} of {len(records)} samples exceed, {exceeded / theory:.3f} times e^-T, "
+                 f"float blanker {expected:.0f}")
+    board.expect(poisson_close(exceeded, expected), f"{label}: {exceeded} samples exceed, float blanker {expected:.0f}")
+    if st.heavy():
+        board.expect(abs(exceeded / theory - 1.0) <= FALSE_BOUND,
+                     f"{label}: exceeding rate {exceeded / theory:.3f} times e^-T")
     board.fail_if_any()
 
 
@@ -273,6 +304,18 @@ async def lowest_threshold_and_floor(dut):
     """T = 4 and f = 4 on noise: the floor holds and the exceeding rate
     follows the float blanker (IM-4)."""
     await lowest_settings(await start(dut))
+
+
+@cocotb.test()
+async def false_blanking_lowest_factor(dut):
+    """Noise alone at T = 6 and f = 8, the low end of the false-blanking target."""
+    await false_blanking(await start(dut), 0x0600)
+
+
+@cocotb.test()
+async def false_blanking_highest_factor(dut):
+    """Noise alone at T = 8 and f = 8, the high end of the false-blanking target."""
+    await false_blanking(await start(dut), 0x0800)
 
 
 @cocotb.test()
