@@ -100,8 +100,8 @@ windows      published and missed windows and a WINDOW clear in the
 lockout      commits 575 and 576 cycles apart under a FIFO backlog, commits
              meeting arrivals, restart sets                                    IM-3
 tone         one tone 40 dB above the noise at +2.5 and -4.75 MHz, stage 0
-             in AUTO from z = 0, and ON from a zero seeded on a tone at
-             +1.2 MHz
+             in AUTO from z = 0, ON from a zero seeded on a tone at +1.2 MHz,
+             and noise with every function on and no tone
 tones        two tones 35 dB above the noise on two stages, and four tones
              from 38 to 29 dB on four stages, against the response of the
              stages' zeros
@@ -109,10 +109,11 @@ pulses       a tone held by stage 0 across DME pairs with pre 15 and post
              400, and with no pre-window and post 40, blanked samples zero at
              every stage, blank flags against the window rule, and DME pairs
              in noise                                                          IM-1
-blanker      T = 4 and f = 4 against the float blanker, absolute mode with
-             exceeding checked as P > A and the monitor counts, a 20 dB noise
-             step through a suspension and back, and blanking off with the
-             floor running                                                     IM-4, IM-5
+blanker      T = 4 and f = 4 against the float blanker, the false-blanking
+             rate at T = 6 and 8 with f = 8, absolute mode with exceeding
+             checked as P > A and the monitor counts, a 20 dB noise step
+             through a suspension and back, and blanking off with the floor
+             running                                                           IM-4, IM-5
 limits       full-scale tones through four ON stages at b = 2 and b = 8,
              full-scale noise, zeros seeded on the unit circle with the
              inward move and the range check at the circle, and steps,
@@ -141,16 +142,21 @@ Module       Own checks
 tone         engagement within 4,096 samples, the tone at least 30 dB down at
              the stage output, the zero within 10 kHz of the tone, and at the
              heavy size a post-correlation loss of at most 2 dB against the
-             run without the tone and above 8 dB with the stages OFF
+             run without the tone and above 8 dB with the stages OFF. With no
+             tone no stage engages, and at the heavy size the loss against
+             the unquantized input is at most 0.2 dB
 tones        every stage engaged, one zero within 10 kHz of each tone, each
              tone at the last stage within 1 dB of the averaged response of
              the first-order notches at the stages' zeros, and at the heavy
              size a loss of at most 3 dB
 pulses       blank flags equal to those rebuilt from the exceeding samples by
              the pre- and post-window rule, one pulse start per run, the tone
-             at least 30 dB down in the 256 samples after every run, and at
-             least 99% of the pulse energy blanked in noise
-blanker      exceeding counts within Poisson bounds of the float blanker, the
+             at least 30 dB down in the 256 samples after every run, the float
+             stage on the same blank flags as well, a float stage fed zeros
+             instead leaking the tone, and at least 99% of the pulse energy
+             blanked in noise
+blanker      exceeding counts within Poisson bounds of the float blanker, at
+             the heavy size the false-blanking rate within 20% of e^-T, the
              suspension at exactly 2^l samples blanked at entry, lasting 4 x
              2^f samples at least and ending on a sample that does not
              exceed, and MON_FLOOR at the noise power
@@ -177,14 +183,15 @@ of the module on the simulator with seed 1.
 ============ ===== ======== ==================================================
 Module       Tests Run time Measured
 ============ ===== ======== ==================================================
-tone         3     29 s     engaged after sample 1,023, the tone 61 dB down,
-                            zero within 25 Hz
+tone         4     77 s     engaged after sample 1,023, the tone 61 dB down,
+                            zero within 25 Hz, no engagement with no tone
 tones        2     57 s     all stages engaged after sample 1,023, zeros
                             within 2.1 kHz, tones 29 to 54 dB down and within
                             0.1 dB of the notch responses
-pulses       3     61 s     tone at least 44 dB down after every run, 100.00%
-                            of the pulse energy blanked
-blanker      4     36 s     3.6% exceeding at T = 4 and f = 4 (float blanker
+pulses       3     61 s     tone at least 44 dB down after every run (float
+                            stage 42 dB, 12 dB if fed zeros), 100.00% of the
+                            pulse energy blanked
+blanker      6     58 s     3.6% exceeding at T = 4 and f = 4 (float blanker
                             the same), suspension of 256 samples, MON_FLOOR
                             130 for a noise power of 128
 limits       5     20 s     largest stage output part 2,650, inward moves on
@@ -196,13 +203,19 @@ random       3     29 s     about 6,900 outputs and 1,260 transfers per seed
 ============ ===== ======== ==================================================
 
 The heavy sizes were run on the model alone, with the same checks, and give
-the figures below.
+the figures below. The heavy size of the tone module was also run on the
+design (three tests, 16 minutes), bit-exact with the model and with the same
+figures.
 
 ============================================== ==============================
 Figure                                         Heavy-size result
 ============================================== ==============================
 one tone, loss against no tone (16 ms)         0.25 dB and 0.20 dB
 one tone, loss with the stages OFF             no correlation peak left
+no interference, loss against unquantized      0.12 dB, 1.25% blanked, no
+input (2^20 samples)                           engagement
+false blanking at f = 8 (2^20 samples)         1.11 times e^-T at T = 6, 1.01
+                                               at T = 8
 two tones, loss against no tones (16 ms)       2.86 dB, bound 3 dB
 DME pairs at 2,700 per second, energy blanked  99.999%
 DME pairs, loss against no pulses (16 ms)      0.44 dB
@@ -250,12 +263,11 @@ output clip, input clip                               limits
 Not covered
 ===========
 
-The false-blanking target (10^7 samples) and the no-interference target
-(2^20 samples in AUTO with an SNR loss of at most 0.2 dB) are longer than a
-simulation of the design can run. These modules do not run them, and they
-are left to runs of the model alone. The post-correlation losses need whole
-milliseconds after the engagement, so they are measured only at the heavy
-size, which has been run on the model alone and not yet on the design. A run
+The false-blanking target is stated over 10^7 samples, and the heavy size
+runs 2^20, so it is checked at a tenth of its length. The post-correlation
+losses need whole milliseconds after the engagement, so they are measured
+only at the heavy size, which has been run on the model alone for every
+module and on the design for the tone module only. A run
 limit of 2^16 and a floor time constant of 2^16, whose suspension lasts
 4 x 2^16 samples, are not reached by any test. The chained test with the
 acquisition engine and the synthesized netlist are not yet run.
