@@ -122,8 +122,9 @@ async def gain_limits(env: ImEnv):
     low = st.gain_fields(2.0)
     scene = st.Scene(count=count, noise_sigma=sigma, power_steps=[st.LevelStep(third, 30.0)], seed=42)
 
-    # window of 64 samples; the gain first runs into GAIN_MAX below the level,
-    # then the 30 dB step drives it down into GAIN_MIN
+    # Windows of 64 samples. The gain runs into GAIN_MAX below the level, the
+    # 30 dB step then drives it down into GAIN_MIN, and a GAIN_MIN raised
+    # above GAIN_MAX finally takes over.
     settings = st.Settings(agc_window=6, agc_step=2, gain=st.gain_fields(0.02), gain_max=high,
                            gain_min=st.gain_fields(0.01))
     raised = st.Settings(agc_window=6, agc_step=2, gain=st.gain_fields(0.02), gain_max=high, gain_min=low)
@@ -147,6 +148,10 @@ async def gain_limits(env: ImEnv):
     board.expect(all(gain_of(record.gain) <= gain_of(high) for record in records[:2 * third]),
                  "limits: gain above GAIN_MAX")
     board.expect(any(record.agc_limit for record in first), "limits: no AGC step held at GAIN_MAX")
+    floor = st.gain_value(*settings.gain_min)
+    board.expect(any(record.agc_limit and gain_of(record.gain) == floor for record in records[third:2 * third]),
+                 "limits: no AGC step held at GAIN_MIN after the step")
+    board.expect(all(gain_of(record.gain) >= floor for record in records[third:2 * third]), "limits: gain under GAIN_MIN")
 
     # with GAIN_MIN above GAIN_MAX the later limit wins
     last = records[2 * third + 64:]
