@@ -45,7 +45,7 @@ bind bba_im_notch_stage bba_im_notch_stage_checker u_stage_checker (
     .mult_stage_result_i (mult_stage_result_i),
     .ratio_stage_result_i(ratio_stage_result_i),
     .cascade             (cascade),
-    .adapt_sum           (adapt_sum),
+    .shift               (shift),
     .power_sum           (power_sum),
     .limit               (limit),
     .decide              (decide),
@@ -55,6 +55,5 @@ bind bba_im_notch_stage bba_im_notch_stage_checker u_stage_checker (
     .y_wide_re           (y_wide_re),
     .y_wide_im           (y_wide_im),
     .zero_q              (zero_q),
-    .predict_sum_re      (predict_sum_re),
-    .predict_sum_im      (predict_sum_im)
+    .result_sum          (result_sum)
 );

@@ -1,5 +1,5 @@
 // =============================================================================
-// bba_im_notch_mult.sv : shared pipelined four-lane 24 x 24 multiplier
+// bba_im_notch_mult.sv : shared pipelined complex multiplier
 // =============================================================================
 
 module bba_im_notch_mult
@@ -17,6 +17,8 @@ module bba_im_notch_mult
   // Operand registers
   // ===========================================================================
   logic                     valid_m0;
+  logic     [ MultSums-1:0] subtract_m0;
+  logic                     round_m0;
   operand_t [MultLanes-1:0] left_m0;
   operand_t [MultLanes-1:0] right_m0;
 
@@ -30,19 +32,23 @@ module bba_im_notch_mult
 
   always_ff @(posedge clk_i) begin
     if (notch_mult_request_i.valid) begin
-      left_m0  <= notch_mult_request_i.left;
-      right_m0 <= notch_mult_request_i.right;
+      subtract_m0 <= notch_mult_request_i.subtract;
+      round_m0    <= notch_mult_request_i.round;
+      left_m0     <= notch_mult_request_i.left;
+      right_m0    <= notch_mult_request_i.right;
     end
   end
 
   // ===========================================================================
   // Partial products
   // ===========================================================================
-  // The right operand is split at bit 12, so each register stage holds one
-  // 24 x 12 product per half and the 48-bit sum runs in the next cycle.
+  // The right operand is split at bit 12, so each lane holds two 24 x 12
+  // products here and the additions run in the next cycle.
   typedef logic signed [PartialWidth-1:0] partial_t;
 
   logic                     valid_m1;
+  logic     [ MultSums-1:0] subtract_m1;
+  logic                     round_m1;
   partial_t [MultLanes-1:0] high_m1;
   partial_t [MultLanes-1:0] low_m1;
   partial_t [MultLanes-1:0] high_product;
@@ -67,21 +73,32 @@ module bba_im_notch_mult
 
   always_ff @(posedge clk_i) begin
     if (valid_m0) begin
-      high_m1 <= high_product;
-      low_m1  <= low_product;
+      subtract_m1 <= subtract_m0;
+      round_m1    <= round_m0;
+      high_m1     <= high_product;
+      low_m1      <= low_product;
     end
   end
 
   // ===========================================================================
-  // Products
+  // Lane pair sums
   // ===========================================================================
-  logic                     valid_m2;
-  product_t [MultLanes-1:0] product_m2;
-  product_t [MultLanes-1:0] product_sum;
+  localparam product_sum_t RoundHalf = product_sum_t'(1) <<< (PredictShift - 1);
+
+  logic                         valid_m2;
+  product_sum_t [MultLanes-1:0] lane_product;
+  product_sum_t [ MultSums-1:0] pair_sum;
+  product_sum_t [ MultSums-1:0] sum_m2;
 
   always_comb begin
     for (int unsigned lane = 0; lane < MultLanes; lane++) begin
-      product_sum[lane] = (ProductWidth'(high_m1[lane]) <<< OperandSplit) + ProductWidth'(low_m1[lane]);
+      lane_product[lane] = (ProductSumWidth'(high_m1[lane]) <<< OperandSplit)
+          + ProductSumWidth'(low_m1[lane]);
+    end
+    for (int unsigned pair = 0; pair < MultSums; pair++) begin
+      pair_sum[pair] = lane_product[2*pair]
+          + (subtract_m1[pair] ? -lane_product[2*pair+1] : lane_product[2*pair+1])
+          + (round_m1 ? RoundHalf : '0);
     end
   end
 
@@ -95,11 +112,11 @@ module bba_im_notch_mult
 
   always_ff @(posedge clk_i) begin
     if (valid_m1) begin
-      product_m2 <= product_sum;
+      sum_m2 <= pair_sum;
     end
   end
 
-  assign mult_notch_result_o.valid   = valid_m2;
-  assign mult_notch_result_o.product = product_m2;
+  assign mult_notch_result_o.valid = valid_m2;
+  assign mult_notch_result_o.sum   = sum_m2;
 
 endmodule

@@ -18,10 +18,9 @@ package bba_im_notch_pkg;
   localparam int unsigned StepPrepare = 1;
   localparam int unsigned StepCascade = 2;
   localparam int unsigned StepAdapt = 3;
-  localparam int unsigned StepAdaptSum = StepAdapt + MultLatency;
-  localparam int unsigned StepShift = 7;
+  localparam int unsigned StepShift = StepAdapt + MultLatency;
   localparam int unsigned StepSquaresXy = 7;
-  localparam int unsigned StepCandidate = 8;
+  localparam int unsigned StepCandidate = 7;
   localparam int unsigned StepPowerSum = StepSquaresXy + MultLatency;
   localparam int unsigned StepAverageX = 11;
   localparam int unsigned StepSquaresZa = 11;
@@ -75,18 +74,24 @@ package bba_im_notch_pkg;
   // ===========================================================================
   // Shared multiplier
   // ===========================================================================
-  typedef logic signed [OperandWidth-1:0] operand_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
+  localparam int unsigned MultSums = 2;
 
+  typedef logic signed [OperandWidth-1:0] operand_t;
+  typedef logic signed [ProductSumWidth-1:0] product_sum_t;
+
+  // Sum j is the product of lane 2j plus that of lane 2j + 1, or their
+  // difference when subtract[j] is set. round adds 2^21 to both sums.
   typedef struct packed {
     logic                     valid;
+    logic [MultSums-1:0]      subtract;
+    logic                     round;
     operand_t [MultLanes-1:0] left;
     operand_t [MultLanes-1:0] right;
   } mult_request_t;
 
   typedef struct packed {
-    logic                     valid;
-    product_t [MultLanes-1:0] product;
+    logic                        valid;
+    product_sum_t [MultSums-1:0] sum;
   } mult_result_t;
 
   // ===========================================================================

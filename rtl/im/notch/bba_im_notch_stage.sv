@@ -32,7 +32,6 @@ module bba_im_notch_stage
   logic prepare;
   logic cascade;
   logic adapt;
-  logic adapt_sum;
   logic shift;
   logic candidate;
   logic power_sum;
@@ -53,7 +52,6 @@ module bba_im_notch_stage
   assign prepare         = run_i && (step_i == SlotWidth'(StepPrepare));
   assign cascade         = run_i && (step_i == SlotWidth'(StepCascade));
   assign adapt           = run_i && (step_i == SlotWidth'(StepAdapt));
-  assign adapt_sum       = run_i && (step_i == SlotWidth'(StepAdaptSum));
   assign shift           = run_i && (step_i == SlotWidth'(StepShift));
   assign squares_xy      = run_i && (step_i == SlotWidth'(StepSquaresXy));
   assign candidate       = run_i && (step_i == SlotWidth'(StepCandidate));
@@ -210,6 +208,7 @@ module bba_im_notch_stage
     stage_mult_request_o = '0;
     if (adapt) begin
       stage_mult_request_o.valid    = 1'b1;
+      stage_mult_request_o.subtract = 2'b10;
       stage_mult_request_o.left[0]  = operand_t'(y_q.re);
       stage_mult_request_o.right[0] = operand_t'(last_a_q.re);
       stage_mult_request_o.left[1]  = operand_t'(y_q.im);
@@ -240,6 +239,8 @@ module bba_im_notch_stage
       stage_mult_request_o.right[3] = operand_t'(last_a_q.im);
     end else if (filter) begin
       stage_mult_request_o.valid    = 1'b1;
+      stage_mult_request_o.subtract = 2'b01;
+      stage_mult_request_o.round    = 1'b1;
       stage_mult_request_o.left[0]  = operand_t'(zero_q.re);
       stage_mult_request_o.right[0] = operand_t'(last_a_q.re);
       stage_mult_request_o.left[1]  = operand_t'(zero_q.im);
@@ -251,27 +252,16 @@ module bba_im_notch_stage
     end
   end
 
-  product_t [MultLanes-1:0] product;
+  product_sum_t [MultSums-1:0] result_sum;
 
-  assign product = mult_stage_result_i.product;
+  assign result_sum = mult_stage_result_i.sum;
 
   // ===========================================================================
   // Adaptation: g = y conj(a'), then rnd(g, s) added to z
   // ===========================================================================
-  typedef logic signed [ProductSumWidth-1:0] product_sum_t;
   typedef logic signed [ProductSumWidth:0] doubled_t;
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [CandidateWidth-1:0] candidate_sum_t;
-
-  product_sum_t adapt_re_q;
-  product_sum_t adapt_im_q;
-
-  always_ff @(posedge clk_i) begin
-    if (adapt_sum) begin
-      adapt_re_q <= product_sum_t'(product[0]) + product_sum_t'(product[1]);
-      adapt_im_q <= product_sum_t'(product[2]) - product_sum_t'(product[3]);
-    end
-  end
 
   // fdiv(2g, 2^s) is clamped to 27 bits. Beyond that z + rnd(g, s) saturates
   // either way, since |z| < 2^23.
@@ -294,8 +284,8 @@ module bba_im_notch_stage
 
   always_ff @(posedge clk_i) begin
     if (shift) begin
-      term_re_q <= clamp_term($signed({adapt_re_q, 1'b0}) >>> step_shift_q);
-      term_im_q <= clamp_term($signed({adapt_im_q, 1'b0}) >>> step_shift_q);
+      term_re_q <= clamp_term($signed({result_sum[0], 1'b0}) >>> step_shift_q);
+      term_im_q <= clamp_term($signed({result_sum[1], 1'b0}) >>> step_shift_q);
     end
   end
 
@@ -329,7 +319,7 @@ module bba_im_notch_stage
   logic                             candidate_inside;
   zero_value_t                      zero_shrunk;
 
-  assign candidate_power  = ZeroPowerWidth'(product[0]) + ZeroPowerWidth'(product[1]);
+  assign candidate_power  = ZeroPowerWidth'(result_sum[0]);
   assign candidate_inside = candidate_power <= ZeroPowerLimit;
   assign zero_shrunk.re   = zero_q.re - (zero_q.re >>> ShrinkShift);
   assign zero_shrunk.im   = zero_q.im - (zero_q.im >>> ShrinkShift);
@@ -343,11 +333,11 @@ module bba_im_notch_stage
 
   always_ff @(posedge clk_i) begin
     if (power_sum) begin
-      power_x_q <= StagePowerWidth'(product[0]) + StagePowerWidth'(product[1]);
-      power_y_q <= StagePowerWidth'(product[2]) + StagePowerWidth'(product[3]);
+      power_x_q <= StagePowerWidth'(result_sum[0]);
+      power_y_q <= StagePowerWidth'(result_sum[1]);
     end
     if (limit) begin
-      power_a_q <= AccPowerWidth'(product[2]) + AccPowerWidth'(product[3]);
+      power_a_q <= AccPowerWidth'(result_sum[1]);
     end
   end
 
@@ -420,16 +410,10 @@ module bba_im_notch_stage
   // ===========================================================================
   // Prediction for the next sample
   // ===========================================================================
-  localparam product_sum_t PredictHalf = product_sum_t'(1) <<< (PredictShift - 1);
+  acc_value_t predict_next;
 
-  product_sum_t predict_sum_re;
-  product_sum_t predict_sum_im;
-  acc_value_t   predict_next;
-
-  assign predict_sum_re  = product_sum_t'(product[0]) - product_sum_t'(product[1]) + PredictHalf;
-  assign predict_sum_im  = product_sum_t'(product[2]) + product_sum_t'(product[3]) + PredictHalf;
-  assign predict_next.re = AccWidth'(predict_sum_re >>> PredictShift);
-  assign predict_next.im = AccWidth'(predict_sum_im >>> PredictShift);
+  assign predict_next.re = AccWidth'(result_sum[0] >>> PredictShift);
+  assign predict_next.im = AccWidth'(result_sum[1] >>> PredictShift);
 
   // ===========================================================================
   // State write-back

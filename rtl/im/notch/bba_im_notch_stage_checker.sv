@@ -15,19 +15,18 @@ module bba_im_notch_stage_checker
     input ratio_result_t ratio_stage_result_i,
 
     // Internal state
-    input logic                              cascade,
-    input logic                              adapt_sum,
-    input logic                              power_sum,
-    input logic                              limit,
-    input logic                              decide,
-    input logic                              predict,
-    input logic signed [         AccWidth:0] a_wide_re,
-    input logic signed [         AccWidth:0] a_wide_im,
-    input logic signed [         AccWidth:0] y_wide_re,
-    input logic signed [         AccWidth:0] y_wide_im,
-    input zero_value_t                       zero_q,
-    input logic signed [ProductSumWidth-1:0] predict_sum_re,
-    input logic signed [ProductSumWidth-1:0] predict_sum_im
+    input logic                        cascade,
+    input logic                        shift,
+    input logic                        power_sum,
+    input logic                        limit,
+    input logic                        decide,
+    input logic                        predict,
+    input logic signed  [  AccWidth:0] a_wide_re,
+    input logic signed  [  AccWidth:0] a_wide_im,
+    input logic signed  [  AccWidth:0] y_wide_re,
+    input logic signed  [  AccWidth:0] y_wide_im,
+    input zero_value_t                 zero_q,
+    input product_sum_t [MultSums-1:0] result_sum
 );
 
   logic checker_rst_n;
@@ -67,9 +66,9 @@ module bba_im_notch_stage_checker
 
   a_p_width :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) predict |-> predict_fits(
-      predict_sum_re
+      result_sum[0]
   ) && predict_fits(
-      predict_sum_im
+      result_sum[1]
   ));
 
   // ===========================================================================
@@ -87,7 +86,7 @@ module bba_im_notch_stage_checker
   // ===========================================================================
   a_products_present :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
-      adapt_sum || power_sum || limit || predict |-> mult_stage_result_i.valid);
+      shift || power_sum || limit || predict |-> mult_stage_result_i.valid);
 
   a_ratio_present :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
@@ -95,6 +94,6 @@ module bba_im_notch_stage_checker
 
   a_steps_in_sweep :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
-      cascade || adapt_sum || power_sum || limit || decide || predict |-> run_i);
+      cascade || shift || power_sum || limit || decide || predict |-> run_i);
 
 endmodule
