@@ -223,8 +223,11 @@ of a sample ends by phase 21, and the output register and the snapshot are
 loaded at the end of phase 23, so the bank holds one sample at a time and
 needs no state forwarding between samples.
 
-The steps of one stage are listed below. The multiplier products of a step
-issued in step j are read in step j + 3, and the ratio result in step j + 4.
+The steps of one stage are listed below. The multiplier result of a request
+issued in step j is read in step j + 3, and the ratio result in step j + 4.
+The multiplier returns the sums of its two lane pairs, which are the parts
+of a complex product or two squared magnitudes, and it adds the rounding
+of p to the filter product.
 Each stage has one two-cycle average unit, which takes Ax, Ay and Aa in
 turn.
 
@@ -235,15 +238,14 @@ Step Action                                                     Multiplier
      p - fdiv(p, 2^b) and the step shift s
 2    a, y and the stage output, passed to the next stage
 3    a' becomes a                                               y x conj(a')
-6    g summed from the products
-7    fdiv(2g, 2^s), clamped                                     \|x\|^2, \|y\|^2
-8    candidate zc
-10   \|x\|^2 and \|y\|^2 summed
+6    fdiv(2g, 2^s), clamped
+7    candidate zc                                               \|x\|^2, \|y\|^2
+10   \|x\|^2 and \|y\|^2 taken
 11   Ax, low half                                               \|zc\|^2, \|a\|^2
 12   Ax written, Ay low half
 13   Ay and the warm count written
 14   ratio product issued (E, or R when engaged), z written     ratio multiplier
-     (zc, or the inward move), \|a\|^2 summed
+     (zc, or the inward move), \|a\|^2 taken
 15   Aa, low half                                               z x a'
 16   Aa written
 18   engagement decided and written, p of the next sample
