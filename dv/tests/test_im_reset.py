@@ -167,3 +167,37 @@ async def random_resets(dut):
     await env.drain()
     env.check()
     env.finish()
+
+
+@cocotb.test()
+async def reset_meets_transfer_and_arrival(dut):
+    """A write and an arrival just before the reset are taken and then
+    cleared by it, a write whose access phase meets the reset is held to
+    R0 and takes effect, and an arrival in the first cycle of the reset is
+    not counted."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(191)
+    first = r0 + 10
+    cycles = [first + SWEEP * index for index in range(100)]
+    assert_cycle = cycles[-1] + 2 + rng.randrange(SWEEP)
+    cycles += [assert_cycle - 1, assert_cycle]
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, flow.noise(len(cycles), 300, 192))])
+
+    env.write(regs.BLANK_POST, 11, cycle=assert_cycle - 2, expect_error=False)
+    held = env.write(regs.BLANK_THRESHOLD, 0x0999, cycle=assert_cycle, expect_error=False)
+    await env.wait_until(assert_cycle - 20)
+    low = rng.randint(1, 6)
+    new_r0 = env.reset(assert_cycle, low_cycles=low)
+    env.read(regs.BLANK_THRESHOLD, cycle=new_r0 + 2, expect_data=0x0999)
+    env.read(regs.BLANK_POST, expect_data=regs.RESET[regs.BLANK_POST])
+    env.read(regs.SAMPLE_COUNT, expect_data=0)
+    await env.drain()
+    env.check()
+    env.board.expect(held.done_cycle == new_r0, f"write held in reset completed in cycle "
+                     f"{held.done_cycle}, R0 is {new_r0}")
+    env.board.expect(len(env.epochs[0].arrivals) == 101, f"{len(env.epochs[0].arrivals)} "
+                     f"arrivals before the reset")
+    env.board.expect(len(env.epochs[0].outputs) < 101, "every arrival before the reset left "
+                     "the block, none was inside")
+    env.finish()
