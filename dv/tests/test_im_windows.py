@@ -162,3 +162,48 @@ async def clear_in_publishing_cycle(dut):
     model_ends = [window["cycle"] + r0 for window in windows[:3]]
     env.board.expect(model_ends == ends, f"model window ends {model_ends}")
     env.finish()
+
+
+@cocotb.test()
+async def window_length_changes(dut):
+    """MON_CTRL.WINDOW raised in mid-window stretches the window, lowered
+    below the count ends it at the next sample, and stage modes committed
+    just before a window end show in MON_STAGE from that sample's bank."""
+    env = ImEnv(dut)
+    r0 = await env.start()
+    rng = random.Random(151)
+    writes = busy_settings(rng) + [(regs.MON_CTRL, 10)]
+    flow.commit(env, writes, cycle=r0 + 2)
+    await env.settle()
+
+    count = 2048 + 1500 + 60
+    first = env.cycle() + 20 + rng.randrange(SWEEP)
+    cycles = [first + SWEEP * index for index in range(count)]
+    values = busy_values(count, rng, 152, long_pulse=2600)
+    env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
+    outputs = flow.output_cycles(r0, cycles)
+
+    # Raised to 2^11 after sample 500, then lowered to 2^10 after sample 3548
+    env.write(regs.MON_CTRL, 11, cycle=cycles[500] - 2)
+    env.write(regs.COMMIT, regs.COMMIT_GO, cycle=cycles[500], expect_error=False)
+    mode_commit = cycles[2046] - 3
+    env.write(regs.notch_ctrl(0), flow.random_stage(rng, regs.MODE_OFF), cycle=mode_commit - 4)
+    env.write(regs.notch_ctrl(1), flow.random_stage(rng, regs.MODE_AUTO), cycle=mode_commit - 2)
+    env.write(regs.COMMIT, regs.COMMIT_GO, cycle=mode_commit, expect_error=False)
+    ends = [outputs[2047], outputs[3549]]
+    reads = read_snapshot(env, ends[0] + 2)
+    env.write(regs.IRQ_STATUS, regs.IRQ_WINDOW)
+    env.write(regs.MON_CTRL, 10, cycle=cycles[3548] - 2)
+    env.write(regs.COMMIT, regs.COMMIT_GO, cycle=cycles[3548], expect_error=False)
+    reads += read_snapshot(env, ends[1] + 2)
+
+    await env.drain()
+    await env.settle()
+    env.check()
+    model_ends = [window["cycle"] + r0 for window in env.model.windows[:2]]
+    env.board.expect(model_ends == ends, f"model window ends {model_ends}, expected {ends}")
+    stage_reads = {access.address: access.read_data for access in reads[:len(SNAPSHOT)]}
+    env.board.expect(stage_reads.get(regs.mon_stage(0), 0) & 3 == regs.MODE_OFF and
+                     stage_reads.get(regs.mon_stage(1), 0) & 3 == regs.MODE_AUTO,
+                     "MON_STAGE modes of window 0 are not those committed before its end")
+    env.finish()
