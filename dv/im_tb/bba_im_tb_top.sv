@@ -201,7 +201,7 @@ module bba_im_tb_top #(
     ApbAccess
   } apb_state_e;
 
-  logic        [  ApbWidth-1:0] apb_data        [ApbDepth];
+  logic        [  ApbWidth-1:0] apb_data            [ApbDepth];
   int unsigned                  apb_count;
   int unsigned                  apb_position;
   int unsigned                  apb_done;
@@ -211,6 +211,8 @@ module bba_im_tb_top #(
   logic        [CycleWidth-1:0] apb_setup_cycle;
   logic        [  ApbWidth-1:0] apb_entry;
   logic        [  ApbWidth-1:0] apb_following;
+  logic        [CycleWidth-1:0] apb_entry_setup;
+  logic        [CycleWidth-1:0] apb_following_setup;
   logic                         apb_start_next;
   logic                         apb_start_following;
 
@@ -245,9 +247,10 @@ module bba_im_tb_top #(
 
   assign apb_entry = apb_data[apb_position%ApbDepth];
   assign apb_following = apb_data[(apb_position+1)%ApbDepth];
-  assign apb_start_next = apb_position < apb_count && entry_setup(apb_entry) <= cycle + 1;
-  assign apb_start_following = apb_position + 1 < apb_count &&
-                               entry_setup(apb_following) <= cycle + 1;
+  assign apb_entry_setup = entry_setup(apb_entry);
+  assign apb_following_setup = entry_setup(apb_following);
+  assign apb_start_next = apb_position < apb_count && apb_entry_setup <= cycle + 1;
+  assign apb_start_following = apb_position + 1 < apb_count && apb_following_setup <= cycle + 1;
 
   task automatic apb_drive_setup(logic [ApbWidth-1:0] entry);
     logic write;
@@ -274,11 +277,11 @@ module bba_im_tb_top #(
       end
       ApbAccess: begin
         if (pready === 1'b1) begin
-          apb_position  <= apb_position + 1;
-          apb_done      <= apb_done + 1;
-          psel          <= 1'b0;
-          penable       <= 1'b0;
-          apb_state     <= ApbIdle;
+          apb_position <= apb_position + 1;
+          apb_done     <= apb_done + 1;
+          psel         <= 1'b0;
+          penable      <= 1'b0;
+          apb_state    <= ApbIdle;
           if (apb_start_following) apb_drive_setup(apb_following);
         end
       end
