@@ -47,8 +47,11 @@ interface specification alone. Besides the port behaviour it keeps one record
 per accepted sample (sweep and output cycle, bank, blanker flags and floor,
 each stage's output, zero and engagement, requantizer input, output and gain)
 and one entry per monitor window, and the tests measure their targets on
-these records. Since every output of the design equals the model's, a figure
-measured on the records of a passing test holds for the design. The float
+these records. Every port output of the design equals the model's, so a
+figure measured on the output of a passing test holds for the design. A figure
+measured inside, such as a tone at a stage output or a zero, is the model's
+for the same input, and the design agrees with it only as far as the outputs
+show. The float
 model ``dv/model/bba_im_float_model.py`` runs the blanker and the notch
 stages in double precision.
 
@@ -75,7 +78,8 @@ loss is the ratio of the SNR of a run to that of a paired run on the same
 noise and signal without the interference. ``make model-test`` runs the
 generator's own checks against closed forms: tone power and phase, the
 post-correlation SNR against C/N0 times 1 ms, the pulse shape and rate,
-rounding and clipping, the arrival patterns and the register words.
+rounding and clipping, the arrival patterns and the register words, and the
+FIFO rule of the generator against the model.
 
 Top-level tests
 ===============
