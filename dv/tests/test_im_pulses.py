@@ -168,13 +168,16 @@ def check_tone_held(env: ImEnv, case: st.Case, blank: np.ndarray, label: str):
             continue
         values = np.array([complex(*records[number].stage_out[0]) for number in after])
         residual = st.tone_residual_db(values, np.array(after), tone, case.scene.noise_sigma)
-        worst = max(worst, residual)
-        board.expect(residual <= SUPPRESSION_DB, f"{label}: tone {residual:.1f} dB at the stage output "
-                     f"after the run at samples {first} to {end - 1}")
+        port = np.array([complex(*records[number].out) for number in after])
+        gain = np.mean([st.gain_value(*records[number].gain) for number in after])
+        at_port = st.tone_residual_db(port, np.array(after), tone, case.scene.noise_sigma, 1.0 / gain)
+        worst = max(worst, residual, at_port)
+        board.expect(max(residual, at_port) <= SUPPRESSION_DB, f"{label}: tone {residual:.1f} dB at the stage "
+                     f"output and {at_port:.1f} dB at the port after the run at samples {first} to {end - 1}")
         board.expect(all(records[number].engaged[0] for number in range(first, end)),
                      f"{label}: stage 0 released during the run at samples {first} to {end - 1}")
     env.log.info(f"{label}: {len(runs)} blanking runs, tone at most {worst:.1f} dB at the stage output "
-                 f"in the {AFTER_PULSE} samples after each")
+                 f"or the port in the {AFTER_PULSE} samples after each")
 
     drift = max(abs(st.zero_offset_hz(*records[end - 1].zero[0]) - tone.offset_hz) for _, end in runs)
     board.expect(drift <= ZERO_BOUND_HZ, f"{label}: zero {drift:.0f} Hz from the tone after a run")

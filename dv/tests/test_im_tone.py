@@ -111,6 +111,14 @@ def check_tone(env: ImEnv, case: st.Case, label: str, expect_engaged_by: int):
     board.expect(residual <= SUPPRESSION_DB, f"{label}: tone {residual:.1f} dB at the stage output, "
                  f"bound {SUPPRESSION_DB} dB")
 
+    # the same at the output port, in input units through the mean gain
+    gain = np.mean([st.gain_value(*record.gain) for record in records[start:]])
+    at_port = st.tone_residual_db(output_values(records[start:]), np.arange(start, count), case.scene.tones[0],
+                                  case.scene.noise_sigma, 1.0 / gain)
+    env.log.info(f"{label}: tone {at_port:.1f} dB at the output port")
+    board.expect(at_port <= SUPPRESSION_DB, f"{label}: tone {at_port:.1f} dB at the output port, "
+                 f"bound {SUPPRESSION_DB} dB")
+
     zero = records[-1].zero[0]
     error_hz = st.zero_offset_hz(*zero) - case.scene.tones[0].offset_hz
     env.log.info(f"{label}: zero {error_hz:+.0f} Hz from the tone, |z| {math.hypot(*zero) / 2 ** 22:.5f}")

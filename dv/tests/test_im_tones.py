@@ -89,12 +89,21 @@ def check_tones(env: ImEnv, case: st.Case, stages: int, label: str):
     last = np.array([complex(*record.stage_out[stages - 1]) for record in records[start:]])
     zeros = np.array([[complex(*record.zero[stage]) / 2 ** 22 for stage in range(stages)]
                       for record in records[start - 1:count - 1]])
+    # The 4-bit output compresses several strong residuals, so at the port a
+    # tone is only held to be no stronger than at the last stage.
+    gain = np.mean([st.gain_value(*record.gain) for record in records[start:]])
+    port = np.array([complex(*record.out) for record in records[start:]])
     for tone in tones:
         residual = st.tone_residual_db(last, np.arange(start, count), tone, case.scene.noise_sigma)
+        at_port = st.tone_residual_db(port, np.arange(start, count), tone, case.scene.noise_sigma, 1.0 / gain)
+        board.expect(at_port <= max(residual, RESPONSE_FLOOR_DB) + RESPONSE_MARGIN_DB,
+                     f"{label}: tone at {tone.offset_hz / 1e6:+.2f} MHz {at_port:.1f} dB at the output port, "
+                     f"{residual:.1f} dB at stage {stages - 1}")
         response = np.prod(fl.notch_response(zeros, WIDTH, tone.offset_hz / st.SAMPLE_RATE_HZ), axis=1)
         predicted = 20.0 * np.log10(abs(np.mean(response)))
         env.log.info(f"{label}: tone at {tone.offset_hz / 1e6:+.2f} MHz {residual:.1f} dB at stage "
-                     f"{stages - 1}, {predicted:.1f} dB by the notch responses")
+                     f"{stages - 1} and {at_port:.1f} dB at the output port, {predicted:.1f} dB by the notch "
+                     f"responses")
         board.expect(abs(max(residual, RESPONSE_FLOOR_DB) - max(predicted, RESPONSE_FLOOR_DB)) <= RESPONSE_MARGIN_DB,
                      f"{label}: tone at {tone.offset_hz / 1e6:+.2f} MHz {residual:.1f} dB, "
                      f"{predicted:.1f} dB by the notch responses")
