@@ -144,18 +144,20 @@ about against a rule or figure of its own, as listed below.
 Module       Own checks
 ============ ================================================================
 tone         engagement within 4,096 samples, the tone at least 30 dB down at
-             the stage output, the zero within 10 kHz of the tone, and at the
+             the stage output and at the output port, the zero within 10 kHz
+             of the tone, and at the
              heavy size a post-correlation loss of at most 2 dB against the
              run without the tone and above 8 dB with the stages OFF. With no
              tone no stage engages, and at the heavy size the loss against
              the unquantized input is at most 0.2 dB
 tones        every stage engaged, one zero within 10 kHz of each tone, each
              tone at the last stage within 1 dB of the averaged response of
-             the first-order notches at the stages' zeros, and at the heavy
-             size a loss of at most 3 dB
+             the first-order notches at the stages' zeros and no stronger at
+             the output port, and at the heavy size a loss of at most 3 dB
 pulses       blank flags equal to those rebuilt from the exceeding samples by
              the pre- and post-window rule, one pulse start per run, the tone
-             at least 30 dB down in the 256 samples after every run, the float
+             at least 30 dB down at the stage output and at the output port in
+             the 256 samples after every run, the float
              stage on the same blank flags as well, a float stage fed zeros
              instead leaking the tone, and at least 99% of the pulse energy
              blanked in noise
