@@ -29,11 +29,14 @@ include dv/coverage/coverage.mk
 include dv/coverage/trk_coverage.mk
 include formal/formal.mk
 include formal/trk_formal.mk
+include formal/im_formal.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all ci lint lint-default lint-stripped elab test model-test clean
 
 all: ci
+
+formal: formal-im-ci
 
 # The proofs run first and alone: beside the simulations of both blocks their
 # solvers get too little of the machine to finish inside their time-outs.
