@@ -19,21 +19,24 @@ module bba_im_notch
   // ===========================================================================
   // Entry register
   // ===========================================================================
-  logic                           entry;
-  blank_sample_t                  sample_q;
-  notch_cfg_t    [StageCount-1:0] cfg_q;
+  logic          entry;
+  blank_sample_t sample_q;
 
   assign entry = blanker_notch_sample_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_q <= '0;
-      cfg_q    <= '0;
     end else if (entry) begin
       sample_q <= blanker_notch_sample_i;
-      cfg_q    <= control_units_banks_i[blanker_notch_sample_i.tag.bank].notch;
     end
   end
+
+  // The settings are read from the sample's bank for its whole sweep. The
+  // commit lockout keeps that bank unchanged until the sample has left.
+  notch_cfg_t [StageCount-1:0] cfg;
+
+  assign cfg = control_units_banks_i[sample_q.tag.bank].notch;
 
   // ===========================================================================
   // Phase counter
@@ -79,7 +82,7 @@ module bba_im_notch
         .rst_ni               (rst_ni),
         .run_i                (run),
         .step_i               (step),
-        .cfg_i                (cfg_q[stage]),
+        .cfg_i                (cfg[stage]),
         .blank_i              (sample_q.blank),
         .restart_i            (sample_q.tag.restart.stage[stage]),
         .cascade_stage_x_i    (cascade_x[stage]),
@@ -173,7 +176,7 @@ module bba_im_notch
       for (int unsigned stage = 0; stage < StageCount; stage++) begin
         snapshot_q[stage].zero_i  <= stage_notch_state[stage].zero.re;
         snapshot_q[stage].zero_q  <= stage_notch_state[stage].zero.im;
-        snapshot_q[stage].mode    <= cfg_q[stage].mode;
+        snapshot_q[stage].mode    <= cfg[stage].mode;
         snapshot_q[stage].engaged <= stage_notch_state[stage].engaged;
         snapshot_q[stage].avg_x   <= stage_notch_state[stage].avg_x[AvgFracWidth+:CountWidth];
         snapshot_q[stage].avg_y   <= stage_notch_state[stage].avg_y[AvgFracWidth+:CountWidth];

@@ -12,7 +12,7 @@ bind bba_im_notch bba_im_notch_checker u_notch_checker (
     .phase_q(phase_q),
     .finish(finish),
     .sample_q(sample_q),
-    .cfg_q(cfg_q),
+    .cfg(cfg),
     .stage_mult_request(stage_mult_request),
     .stage_ratio_request(stage_ratio_request),
     .mult_stage_result(mult_stage_result),

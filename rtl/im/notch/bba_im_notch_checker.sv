@@ -22,7 +22,7 @@ module bba_im_notch_checker
     input logic           [ SlotWidth-1:0] phase_q,
     input logic                            finish,
     input blank_sample_t                   sample_q,
-    input notch_cfg_t     [StageCount-1:0] cfg_q,
+    input notch_cfg_t     [StageCount-1:0] cfg,
     input mult_request_t  [StageCount-1:0] stage_mult_request,
     input ratio_request_t [StageCount-1:0] stage_ratio_request,
     input mult_result_t                    mult_stage_result,
@@ -125,7 +125,7 @@ module bba_im_notch_checker
   for (genvar stage = 0; stage < StageCount; stage++) begin : gen_off
     a_off_not_engaged :
     assert property (@(posedge clk_i) disable iff (!checker_rst_n)
-        finish && (cfg_q[stage].mode == ModeOff)
+        finish && (cfg[stage].mode == ModeOff)
         |=> !notch_requant_sample_o.engaged[stage] && !notch_requant_sample_o.change[stage]);
   end
 
