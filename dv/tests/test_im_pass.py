@@ -2,6 +2,7 @@
 # test_im_pass.py : pass-through, bunched input and FIFO overflow
 # =============================================================================
 
+import math
 import random
 
 import cocotb
@@ -48,16 +49,21 @@ async def pass_through_manual_gain(dut):
     env = ImEnv(dut)
     r0 = await env.start()
     rng = random.Random(21)
-    gain = flow.manual_gain(rng)
+
+    # Noise at about three output steps, so that few parts saturate
+    sigma = rng.uniform(100, 700)
+    mantissa = rng.randint(0x8000, 0xFFFF)
+    gain = regs.gain(mantissa, round(math.log2(mantissa * sigma / 3)))
     agc = regs.agc_ctrl(auto=0, window=rng.randint(6, 10), step=rng.randint(2, 10),
                         level=rng.randint(1, 7))
-    env.log.info(f"GAIN 0x{gain:06x}, AGC_CTRL 0x{agc:08x}")
+    env.log.info(f"GAIN 0x{gain:06x}, AGC_CTRL 0x{agc:08x}, sigma {sigma:.0f}")
     flow.commit(env, [(regs.GAIN, gain), (regs.AGC_CTRL, agc)], cycle=r0 + 4)
     await env.settle()
 
     count = 600
     first = env.cycle() + 30 + rng.randrange(SWEEP)
-    env.play_regular(flow.noise(count, rng.uniform(200, 700), seed=22), first)
+    values = flow.noise(count, sigma, seed=22)
+    env.play_regular(values, first)
     cycles = [first + SWEEP * index for index in range(count)]
 
     # Back to automatic gain with random AGC settings in mid-stream
@@ -66,7 +72,25 @@ async def pass_through_manual_gain(dut):
     await env.drain()
     env.check()
     flow.check_latency(env, cycles, "manual gain")
+
+    # The first 300 outputs by the requantizer rule alone
+    shift = gain >> 16
+    saturated = sum(abs(i) == 7 or abs(q) == 7 for _, i, q in env.outputs[:300])
+    env.board.expect(saturated < 150, f"{saturated} of 300 outputs saturated")
+    for index, ((i, q), (_, out_i, out_q)) in enumerate(zip(values[:300], env.outputs)):
+        want = (requantize(i, mantissa, shift), requantize(q, mantissa, shift))
+        env.board.expect((out_i, out_q) == want, f"output {index} is {(out_i, out_q)}, "
+                         f"{want} by the gain rule for input {(i, q)}")
     env.finish()
+
+
+def requantize(value: int, mantissa: int, shift: int) -> int:
+    """One part through the gain, rounded half away from zero and saturated."""
+    product = value * mantissa
+    magnitude = abs(product)
+    if shift:
+        magnitude = (magnitude + (1 << (shift - 1))) >> shift
+    return max(-7, min(7, magnitude if product >= 0 else -magnitude))
 
 
 @cocotb.test()
