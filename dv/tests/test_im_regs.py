@@ -221,8 +221,9 @@ async def interrupt_and_w1c(dut):
     writes = [(regs.BLANK_CTRL, regs.blank_ctrl(enable=1, absolute=1, floor_shift=4,
                                                 run_limit=8, pre=0)),
               (regs.BLANK_ABSOLUTE, 0), (regs.BLANK_POST, 0),
-              (regs.notch_ctrl(0), regs.notch_ctrl_word(regs.MODE_ON, width=4, step=4,
-                                                        average=4)),
+              *[(regs.notch_ctrl(stage), regs.notch_ctrl_word(regs.MODE_ON, width=4, step=4,
+                                                               average=4))
+                for stage in range(regs.STAGE_COUNT)],
               (regs.AGC_CTRL, regs.agc_ctrl(auto=1, window=6, step=2, level=1)),
               (regs.GAIN_MAX, regs.gain(0x8000, 16)), (regs.MON_CTRL, 10)]
     flow.commit(env, writes, cycle=r0 + 2)
@@ -244,7 +245,12 @@ async def interrupt_and_w1c(dut):
     sweeps = flow.ingress(r0, cycles)
     lost_cycles = [cycle for cycle, sweep in zip(cycles, sweeps) if sweep is None]
     env.board.expect(len(lost_cycles) >= 3, f"only {len(lost_cycles)} losses planned")
-    values = flow.tone(len(cycles), 1200, 0.11, 60, seed=122)
+    # Four tones, one for each stage
+    tones = [flow.tone(len(cycles), amplitude, frequency, 15, seed=122 + index)
+             for index, (amplitude, frequency) in
+             enumerate([(700, 0.11), (500, -0.23), (350, 0.31), (250, -0.05)])]
+    values = [(flow.clip(sum(i for i, _ in parts)), flow.clip(sum(q for _, q in parts)))
+              for parts in zip(*tones)]
     env.play([(cycle, i, q) for cycle, (i, q) in zip(cycles, values)])
 
     # Reads, clears and enable changes every few hundred cycles. WINDOW is
@@ -280,8 +286,7 @@ async def interrupt_and_w1c(dut):
     for access in seen:
         union |= access.read_data
     env.log.info(f"IRQ_STATUS bits seen 0x{union:03x}")
-    wanted = regs.IRQ_WINDOW | regs.IRQ_MISSED | regs.IRQ_LOST | regs.IRQ_SUSPENSION | \
-        regs.IRQ_AGC_LIMIT | 1 << regs.IRQ_CHANGE_SHIFT
+    wanted = regs.IRQ_ALL
     env.board.expect(union & wanted == wanted, f"IRQ_STATUS bits 0x{wanted & ~union:03x} "
                      f"never seen, the stimulus misses their events")
     env.board.expect(len(env.epoch.irq_changes) >= 4, "irq_o changed fewer than four times")
