@@ -65,7 +65,8 @@ async def reset_mid_stream(dut):
     env = ImEnv(dut)
     await env.start()
     rng = random.Random(151)
-    r0, before, new_r0, after, inside = await reset_in_stream(env, rng, rng.randint(1, 12), seed=152)
+    low = rng.randint(1, 12)
+    r0, before, new_r0, after, inside = await reset_in_stream(env, rng, low, seed=152)
 
     # A sample and a write in R0, then every register read back
     write = env.write(regs.BLANK_POST, 77, cycle=new_r0, expect_error=False)
@@ -93,7 +94,8 @@ async def reset_long_with_pending_transfer(dut):
     env = ImEnv(dut)
     await env.start()
     rng = random.Random(161)
-    r0, before, new_r0, after, inside = await reset_in_stream(env, rng, rng.randint(200, 400), seed=162)
+    low = rng.randint(200, 400)
+    r0, before, new_r0, after, inside = await reset_in_stream(env, rng, low, seed=162)
     env.board.expect(inside > 5, f"{inside} arrivals in the reset")
 
     # A read set up inside the reset waits for R0
