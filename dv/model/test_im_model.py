@@ -951,3 +951,22 @@ def test_float_stage_follows_its_frequency_response():
         expected = abs(fm.notch_response(zero, 5, probe))
         assert abs(measured - expected) < 1e-6 + 1e-3 * expected
     assert abs(fm.notch_response(zero / 0.98, 5, 0.2)) < 1e-12
+
+
+# =============================================================================
+# Widths
+# =============================================================================
+@pytest.mark.parametrize("width", [2, 8])
+def test_full_scale_input_stays_inside_stated_widths(width):
+    rng = np.random.default_rng(width)
+    signal = fm.tone(3000, 0.07, 2600.0) + fm.tone(3000, -0.23, 2600.0)
+    i, q = fm.quantize_input(signal, rng, 600.0)
+    bench = Bench()
+    for k in range(4):
+        bench.write(im.notch_ctrl(k), notch_ctrl(im.MODE_ON, width=width, step=1, average=4))
+    bench.commit()
+    bench.stream(zip(i.tolist(), q.tolist()))
+    records = finish(bench)
+    assert len(records) == 3000
+    assert max(max(abs(part) for part in record.v) for record in records) < 1 << 17
+    assert any(abs(part) == 2048 or part == 2047 for record in records for part in (record.i, record.q))
