@@ -45,6 +45,8 @@ bind bba_im_notch_stage bba_im_notch_stage_checker u_stage_checker (
     .mult_stage_result_i (mult_stage_result_i),
     .ratio_stage_result_i(ratio_stage_result_i),
     .cascade             (cascade),
+    .squares_xy          (squares_xy),
+    .x                   (x),
     .shift               (shift),
     .power_sum           (power_sum),
     .limit               (limit),

@@ -181,14 +181,12 @@ module bba_im_notch_stage
     end
   end
 
-  stage_value_t x_q;
   stage_value_t y_q;
   acc_value_t   a_q;
   stage_value_t out_q;
 
   always_ff @(posedge clk_i) begin
     if (cascade) begin
-      x_q   <= x;
       y_q   <= y;
       a_q   <= a;
       out_q <= out;
@@ -201,7 +199,9 @@ module bba_im_notch_stage
   // Multiplier requests
   // ===========================================================================
   // Every slot of the stage is issued in every mode, so the schedule never
-  // depends on the settings. Unused products are dropped.
+  // depends on the settings. Unused products are dropped. The stage input
+  // holds from the cascade step to the next entry, so the squares read x
+  // straight from it.
   zero_value_t candidate_q;
 
   always_comb begin
@@ -219,10 +219,10 @@ module bba_im_notch_stage
       stage_mult_request_o.right[3] = operand_t'(last_a_q.im);
     end else if (squares_xy) begin
       stage_mult_request_o.valid    = 1'b1;
-      stage_mult_request_o.left[0]  = operand_t'(x_q.re);
-      stage_mult_request_o.right[0] = operand_t'(x_q.re);
-      stage_mult_request_o.left[1]  = operand_t'(x_q.im);
-      stage_mult_request_o.right[1] = operand_t'(x_q.im);
+      stage_mult_request_o.left[0]  = operand_t'(x.re);
+      stage_mult_request_o.right[0] = operand_t'(x.re);
+      stage_mult_request_o.left[1]  = operand_t'(x.im);
+      stage_mult_request_o.right[1] = operand_t'(x.im);
       stage_mult_request_o.left[2]  = operand_t'(y_q.re);
       stage_mult_request_o.right[2] = operand_t'(y_q.re);
       stage_mult_request_o.left[3]  = operand_t'(y_q.im);

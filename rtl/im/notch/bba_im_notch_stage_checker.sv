@@ -16,6 +16,8 @@ module bba_im_notch_stage_checker
 
     // Internal state
     input logic                        cascade,
+    input logic                        squares_xy,
+    input stage_value_t                x,
     input logic                        shift,
     input logic                        power_sum,
     input logic                        limit,
@@ -70,6 +72,11 @@ module bba_im_notch_stage_checker
   ) && predict_fits(
       result_sum[1]
   ));
+
+  a_x_held :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) squares_xy |-> (x == $past(
+      x, StepSquaresXy - StepCascade
+  )));
 
   // ===========================================================================
   // Zero limit
