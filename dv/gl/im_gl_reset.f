@@ -1,0 +1,1 @@
+dv/gl/bba_im_gl_reset_tb.sv

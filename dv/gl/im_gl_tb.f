@@ -1,0 +1,1 @@
+dv/im_tb/bba_im_tb_top.sv
