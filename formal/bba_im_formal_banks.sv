@@ -118,12 +118,12 @@ module bba_im_formal_banks
   // ===========================================================================
   // One kept arrival, picked freely, with the bank that the ingress tags it
   // with and that bank's settings in its arrival cycle
-  logic                watch;
-  logic                watched_q;
-  logic                watched_bank_q;
-  bank_t               watched_settings_q;
-  logic [AgeWidth-1:0] age_q;
-  bank_t               watched_now;
+  logic                 watch;
+  logic                 watched_q;
+  logic                 watched_bank_q;
+  bank_t                watched_settings_q;
+  logic  [AgeWidth-1:0] age_q;
+  bank_t                watched_now;
 
   assign watch = watch_i && u_ingress.sample_taken && !watched_q;
   assign watched_now = banks[watched_bank_q];

@@ -126,13 +126,13 @@ module bba_im_formal_order
   // ===========================================================================
   // Samples waiting at the start of the cycle, the sweep phase, and one bit
   // per sweep, newest first, that tells whether the sweep took a sample.
-  logic [        WaitWidth-1:0] waiting_q;
-  logic [        SlotWidth-1:0] phase_q;
-  logic [    HistorySweeps-1:0] taken_q;
-  logic                         arrive_lost;
-  logic                         arrive_kept;
-  logic                         take;
-  logic [        WaitWidth-1:0] waiting_next;
+  logic [    WaitWidth-1:0] waiting_q;
+  logic [    SlotWidth-1:0] phase_q;
+  logic [HistorySweeps-1:0] taken_q;
+  logic                     arrive_lost;
+  logic                     arrive_kept;
+  logic                     take;
+  logic [    WaitWidth-1:0] waiting_next;
 
   assign arrive_lost  = sample_valid_i && waiting_q == WaitWidth'(InputFifoDepth);
   assign arrive_kept  = sample_valid_i && !arrive_lost;
@@ -154,11 +154,11 @@ module bba_im_formal_order
   end
 
   // Tags: lost count, pending restarts and the window count
-  logic [             LostWidth:0] lost_since_q;
+  logic     [         LostWidth:0] lost_since_q;
   restart_t                        pending_q;
-  logic [    WindowCountWidth-1:0] window_count_q;
-  logic [    WindowCountWidth-1:0] window_length;
-  logic [ClipCountWidth-1:0]       clips;
+  logic     [WindowCountWidth-1:0] window_count_q;
+  logic     [WindowCountWidth-1:0] window_length;
+  logic     [  ClipCountWidth-1:0] clips;
   tag_t                            expected_tag;
 
   assign window_length = WindowCountOne << banks_i[bank_i].mon_window;
@@ -231,19 +231,19 @@ module bba_im_formal_order
     logic [PowerWidth-1:0] power;
   } side_t;
 
-  logic                         watch;
-  logic                         watched_q;
-  logic                         accepted_q;
-  logic [        WaitWidth-1:0] ahead_q;
-  logic [         AgeWidth-1:0] age_q;
-  logic [     WaitAgeWidth-1:0] wait_q;
-  logic [        SlotWidth-1:0] line_entry_q;
-  port_sample_t                 watched_sample_q;
-  side_t                        watched_side_q;
-  logic                         watched_blank_q;
-  logic                         taken_now;
+  logic                            watch;
+  logic                            watched_q;
+  logic                            accepted_q;
+  logic         [   WaitWidth-1:0] ahead_q;
+  logic         [    AgeWidth-1:0] age_q;
+  logic         [WaitAgeWidth-1:0] wait_q;
+  logic         [   SlotWidth-1:0] line_entry_q;
+  port_sample_t                    watched_sample_q;
+  side_t                           watched_side_q;
+  logic                            watched_blank_q;
+  logic                            taken_now;
 
-  assign watch     = watch_i && arrive_kept && !watched_q;
+  assign watch = watch_i && arrive_kept && !watched_q;
   assign taken_now = take && (watched_q && !accepted_q && ahead_q == '0 || watch && waiting_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,9 +400,15 @@ module bba_im_formal_order
   logic [6:0] requant_valid;
   logic [6:0] requant_expected;
 
-  assign requant_valid = {u_requant.valid_s7, u_requant.valid_s6, u_requant.valid_s5,
-                          u_requant.valid_s4, u_requant.valid_s3, u_requant.valid_s2,
-                          u_requant.valid_s1};
+  assign requant_valid = {
+    u_requant.valid_s7,
+    u_requant.valid_s6,
+    u_requant.valid_s5,
+    u_requant.valid_s4,
+    u_requant.valid_s3,
+    u_requant.valid_s2,
+    u_requant.valid_s1
+  };
 
   always_comb begin
     requant_expected = '0;
@@ -418,7 +424,7 @@ module bba_im_formal_order
   // Invariants of the watched sample
   // ===========================================================================
   logic [InputFifoDepth-1:0][$bits(port_sample_t)-1:0] fifo_words;
-  logic [  WaitWidth-1:0] fifo_place;
+  logic [WaitWidth-1:0] fifo_place;
 
   for (genvar k = 0; k < InputFifoDepth; k++) begin : g_word
     assign fifo_words[k] = u_ingress.u_input_fifo.entry_q[k];
@@ -445,8 +451,7 @@ module bba_im_formal_order
       (WaitAgeWidth + 1)'(WaitCycles - 1));
 
   h_watch_age :
-  assert property (@(posedge clk_i)
-      !rst_ni || accepted_q || (age_q == '0 && line_entry_q == '0));
+  assert property (@(posedge clk_i) !rst_ni || accepted_q || (age_q == '0 && line_entry_q == '0));
 
   h_watch_phase :
   assert property (@(posedge clk_i)

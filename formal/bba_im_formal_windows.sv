@@ -44,19 +44,19 @@ module bba_im_formal_windows
   // ===========================================================================
   // Monitor and control
   // ===========================================================================
-  snapshot_t                           snapshot;
-  monitor_events_t                     events;
-  live_status_t                        live;
-  logic            [   CountWidth-1:0] missed;
-  logic                                done;
-  bank_t           [              1:0] banks;
-  logic                                current;
-  logic                                commit;
-  restart_t                            restart;
-  logic            [ ApbDataWidth-1:0] prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                irq;
+  snapshot_t                          snapshot;
+  monitor_events_t                    events;
+  live_status_t                       live;
+  logic            [  CountWidth-1:0] missed;
+  logic                               done;
+  bank_t           [             1:0] banks;
+  logic                               current;
+  logic                               commit;
+  restart_t                           restart;
+  logic            [ApbDataWidth-1:0] prdata;
+  logic                               pready;
+  logic                               pslverr;
+  logic                               irq;
 
   bba_im_monitor u_monitor (
       .clk_i                     (clk_i),
@@ -114,13 +114,13 @@ module bba_im_formal_windows
   assign window_end  = sample_i.valid && sample_i.tag.window_last;
   assign window_open = !irq_status[IrqWindow];
 
-  logic [CountWidth-1:0] number_q;
-  logic [CountWidth-1:0] discarded_q;
-  logic                  last_end_q;
-  logic                  last_open_q;
-  logic [CountWidth-1:0] last_number_q;
-  logic [CountWidth-1:0] last_missed_q;
-  snapshot_t             last_snapshot_q;
+  logic      [CountWidth-1:0] number_q;
+  logic      [CountWidth-1:0] discarded_q;
+  logic                       last_end_q;
+  logic                       last_open_q;
+  logic      [CountWidth-1:0] last_number_q;
+  logic      [CountWidth-1:0] last_missed_q;
+  snapshot_t                  last_snapshot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,6 +1,7 @@
 # Every accepted sample leaves the output exactly once, in order, at S + 416.
 #   order   output valid, loss and tag rules, and the watched sample from the
-#           port to the output, 1-induction (unbounded)
+#           port to the output, 2-induction (unbounded)
+#   reach   covers the watched sample at the output port, outside CI
 # Ingress, blanker, notch bank and requantizer as they are, with free banks,
 # commits and restart sets. The notch stages, the shared multipliers and the
 # products of the blanker and the requantizer are cut, since no property
@@ -15,7 +16,8 @@ order: mode prove
 order: depth 2
 reach: mode cover
 reach: depth 445
-timeout 300
+order: timeout 300
+reach: timeout 1800
 
 [engines]
 order: smtbmc bitwuzla

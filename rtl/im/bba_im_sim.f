@@ -8,3 +8,5 @@
 -f rtl/im/control/control_sim.f
 rtl/im/bba_im_top_checker.sv
 rtl/im/bba_im_top_bind.sv
+formal/bba_im_formal_sva.sv
+formal/bba_im_formal_sva_bind.sv
