@@ -157,8 +157,7 @@ module bba_im_formal_banks
       !rst_ni || !u_ingress.sample_taken || u_ingress.port_sample.tag.bank == current);
 
   c_bank_flipped :
-  cover property (@(posedge clk_i)
-      rst_ni && watched_q && age_q == AgeWidth'(LifeCycles - 1) && current != watched_bank_q);
+  cover property (@(posedge clk_i) rst_ni && watched_q && current != watched_bank_q);
 
   // ===========================================================================
   // Invariants

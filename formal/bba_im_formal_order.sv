@@ -244,7 +244,8 @@ module bba_im_formal_order
   logic                            taken_now;
 
   assign watch = watch_i && arrive_kept && !watched_q;
-  assign taken_now = take && (watched_q && !accepted_q && ahead_q == '0 || watch && waiting_q == '0);
+  assign taken_now = take &&
+      ((watched_q && !accepted_q && ahead_q == '0) || (watch && waiting_q == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,15 +1,19 @@
 # No setting bank is overwritten while a sample tagged with it is inside.
 #   held    the watched sample's bank keeps its settings for the 512 cycles
 #           of its lifetime, 2-induction (unbounded)
+#   reach   covers a commit that moves away from the watched sample's bank
 # Control and ingress as they are, with free register transfers, samples and
 # monitor inputs.
 
 [tasks]
 held
+reach
 
 [options]
-mode prove
-depth 2
+held: mode prove
+held: depth 2
+reach: mode cover
+reach: depth 8
 timeout 300
 
 [engines]

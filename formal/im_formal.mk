@@ -12,7 +12,7 @@ IM_FORMAL_RUN = cd formal && TMPDIR=/tmp $(SBY) -f -d $(IM_FORMAL_BUILD)/$(basen
 
 formal-im: formal-im-order formal-im-banks formal-im-windows
 
-# CI runs every front end proof, the cover run stays outside
+# CI runs every front end proof, and the order cover stays outside
 formal-im-ci: formal-im
 
 formal-im-order:
@@ -20,9 +20,11 @@ formal-im-order:
 
 formal-im-banks:
 	$(call IM_FORMAL_RUN,im_banks.sby,held)
+	$(call IM_FORMAL_RUN,im_banks.sby,reach)
 
 formal-im-windows:
 	$(call IM_FORMAL_RUN,im_windows.sby,outcome)
+	$(call IM_FORMAL_RUN,im_windows.sby,reach)
 
 # Covers the watched sample at the output port, about 445 cycles from reset
 formal-im-reach:
