@@ -180,37 +180,39 @@ random       sweeps and losses against the FIFO rule, latency of 416 cycles,
 Sizes and results
 =================
 
-The CI size of every scenario module runs in under two minutes on the
-simulator. The statistical runs are repeated at a heavy size, set by
+The CI size of every scenario module runs in under two and a half minutes on
+the simulator. The statistical runs are repeated at a heavy size, set by
 ``BBA_IM_HEAVY=1`` in the environment of ``make test-im-<module>``, which CI
-does not run. The results of the CI size are listed below, each the run time
-of the module on the simulator with seed 1.
+does not run. The results of the CI size are listed below, each with the run
+time of the module on the simulator with seed 1, on a machine shared with
+other runs. Seed 2 passes as well.
 
 ============ ===== ======== ==================================================
 Module       Tests Run time Measured
 ============ ===== ======== ==================================================
-tone         4     77 s     engaged after sample 1,023, the tone 61 dB down,
+tone         4     90 s     engaged after sample 1,023, the tone 61 dB down,
                             zero within 25 Hz, no engagement with no tone
-tones        2     57 s     all stages engaged after sample 1,023, zeros
+tones        2     66 s     all stages engaged after sample 1,023, zeros
                             within 2.1 kHz, tones 29 to 54 dB down and within
                             0.1 dB of the notch responses
-pulses       3     61 s     tone at least 44 dB down after every run (float
+pulses       3     68 s     tone at least 44 dB down after every run (float
                             stage 42 dB, 12 dB if fed zeros), 100.00% of the
                             pulse energy blanked
-blanker      6     58 s     3.6% exceeding at T = 4 and f = 4 (float blanker
+blanker      6     82 s     3.6% exceeding at T = 4 and f = 4 (float blanker
                             the same), suspension of 256 samples, MON_FLOOR
                             130 for a noise power of 128
-limits       5     20 s     largest stage output part 2,650, inward moves on
+limits       5     37 s     largest stage output part 2,650, inward moves on
                             every stage
-agc          4     101 s    settled after 78,848 samples (76,624 by the step
+agc          4     126 s    settled after 78,848 samples (76,624 by the step
                             size), steady output 11.9 dB (12.1 dB expected)
-events       5     30 s     all rules met
-random       3     29 s     about 6,900 outputs and 1,260 transfers per seed
+events       5     40 s     all rules met
+random       3     49 s     about 6,900 outputs and 1,260 transfers per seed
 ============ ===== ======== ==================================================
 
 The heavy sizes were run on the model alone, with the same checks, and give
-the figures below. The heavy size of the tone module was also run on the
-design (three tests, 16 minutes), bit-exact with the model and with the same
+the figures below. The heavy sizes of the tone module (its first three
+tests), the tones module and the pulses module were also run on the design,
+in 16, 14 and 11 minutes, bit-exact with the model and so with the same
 figures.
 
 ============================================== ==============================
@@ -273,7 +275,7 @@ The false-blanking target is stated over 10^7 samples, and the heavy size
 runs 2^20, so it is checked at a tenth of its length. The post-correlation
 losses need whole milliseconds after the engagement, so they are measured
 only at the heavy size, which has been run on the model alone for every
-module and on the design for the tone module only. A run
+module and on the design for the tone, tones and pulses modules. A run
 limit of 2^16 and a floor time constant of 2^16, whose suspension lasts
 4 x 2^16 samples, are not reached by any test. The chained test with the
 acquisition engine and the synthesized netlist are not yet run.
