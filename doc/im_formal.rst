@@ -65,7 +65,9 @@ reset, the sample port, both setting banks, the current bank, the commit
 pulse and its restart set are free inputs. The only assumptions are a reset
 in the first cycle and a monitor window ``W`` from 10 to 24 in both banks,
 the range that the registers accept. Samples arrive in any cycle, so the
-FIFO fills and samples are lost.
+FIFO fills and samples are lost. The units take the harness reset directly,
+without the reset synchronizer of the top, and a reset can come in any
+cycle.
 
 The notch stage outputs, their requests to the shared multiplier and the
 ratio multiplier, and the stage state seen by the bank are cut points with
@@ -114,7 +116,7 @@ Assertion                Requirement
                          the same tag, flags and power
 ======================== ========================================================
 
-The watched sample is one kept arrival, picked freely by a free input. Its
+The watched sample is one kept arrival, picked by a free input. Its
 place in the queue is the number of samples waiting ahead of it. Because the
 choice is free, the assertions cover every accepted sample. Together with
 ``a_output_at_latency`` they show that each output cycle carries the sample
