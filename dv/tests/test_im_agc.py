@@ -151,7 +151,8 @@ async def gain_limits(env: ImEnv):
     floor = st.gain_value(*settings.gain_min)
     board.expect(any(record.agc_limit and gain_of(record.gain) == floor for record in records[third:2 * third]),
                  "limits: no AGC step held at GAIN_MIN after the step")
-    board.expect(all(gain_of(record.gain) >= floor for record in records[third:2 * third]), "limits: gain under GAIN_MIN")
+    board.expect(all(gain_of(record.gain) >= floor for record in records[third:2 * third]),
+                 "limits: gain under GAIN_MIN")
 
     # with GAIN_MIN above GAIN_MAX the later limit wins
     last = records[2 * third + 64:]

@@ -146,7 +146,8 @@ async def false_blanking(env: ImEnv, factor: int):
     theory = math.exp(-factor / 256.0) * len(records)
     env.log.info(f"{label}: {exceeded} of {len(records)} samples exceed, {exceeded / theory:.3f} times e^-T, "
                  f"float blanker {expected:.0f}")
-    board.expect(poisson_close(exceeded, expected), f"{label}: {exceeded} samples exceed, float blanker {expected:.0f}")
+    board.expect(poisson_close(exceeded, expected),
+                 f"{label}: {exceeded} samples exceed, float blanker {expected:.0f}")
     if st.heavy():
         board.expect(abs(exceeded / theory - 1.0) <= FALSE_BOUND,
                      f"{label}: exceeding rate {exceeded / theory:.3f} times e^-T")
