@@ -82,24 +82,30 @@ endef
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: eq eq-default eq-stripped eq-trk eq-synth eq-synth-default eq-synth-stripped eq-synth-trk
+.PHONY: eq eq-default eq-stripped eq-trk eq-im eq-synth eq-synth-default eq-synth-stripped eq-synth-trk \
+  eq-synth-im
 
 # Each proof takes EQ_THREADS cores and some 4 GB, so they run one at a time
 .NOTPARALLEL: eq eq-synth
 
-eq: eq-default eq-stripped eq-trk
+eq: eq-default eq-stripped eq-trk eq-im
 
-eq-synth: eq-synth-default eq-synth-stripped eq-synth-trk
+eq-synth: eq-synth-default eq-synth-stripped eq-synth-trk eq-synth-im
 
 eq-trk eq-synth-trk: EQ_TOP = $(SYNTH_TRK_TOP)
 eq-trk eq-synth-trk: EQ_RTL_F = $(SYNTH_TRK_F)
 eq-trk eq-synth-trk: EQ_MACROS = $(SYNTH_TRK_MACROS)
 
-eq-synth-default eq-synth-stripped eq-synth-trk: eq-synth-%:
+# The front end has no macro, so no macro library is read
+eq-im eq-synth-im: EQ_TOP = $(SYNTH_IM_TOP)
+eq-im eq-synth-im: EQ_RTL_F = $(SYNTH_IM_F)
+eq-im eq-synth-im: EQ_MACROS =
+
+eq-synth-default eq-synth-stripped eq-synth-trk eq-synth-im: eq-synth-%:
 	$(call eq_prove,synth-$*,$*,$(call eq_synth_netlist,$*))
 
 # The router's input should be this build's synthesized netlist
-eq-default eq-stripped eq-trk: eq-%:
+eq-default eq-stripped eq-trk eq-im: eq-%:
 	@if [ -f $(call eq_routed_results,$*)/1_2_yosys.v ] && [ -f $(call eq_synth_netlist,$*) ] && \
 	  ! cmp -s $(call eq_routed_results,$*)/1_2_yosys.v $(call eq_synth_netlist,$*); then \
 	  echo "eq-$*: layout input differs from $(call eq_synth_netlist,$*), hints may guide less"; fi

@@ -22,23 +22,29 @@ LAYOUT_VARIANT    := base
 LAYOUT_TRK_CONFIG := $(CURDIR)/pnr/trk_config.mk
 LAYOUT_TRK_DESIGN := bba_trk_top
 
+# Front end, with its own settings and SDC
+LAYOUT_IM_CONFIG  := $(CURDIR)/pnr/im_config.mk
+LAYOUT_IM_SDC     := syn/bba_im_top.sdc
+LAYOUT_IM_DESIGN  := bba_im_top
+
 # Results of one build, as the flow lays them out under its WORK_HOME:
 # $(1) build, $(2) design
 layout_work       =  $(abspath $(LAYOUT_DIR))/$(1)
 layout_results    =  $(call layout_work,$(1))/results/$(LAYOUT_PLATFORM)/$(or $(2),$(LAYOUT_DESIGN))/$(LAYOUT_VARIANT)
 
 # =============================================================================
-# One layout: $(1) build, $(2) settings, $(3) design, $(4) netlist
+# One layout: $(1) build, $(2) settings, $(3) design, $(4) netlist, $(5) SDC
 # =============================================================================
 # The netlist and SDC go in as the flow's synthesis results, and -o keeps the
-# flow from making them again with its own synthesis.
+# flow from making them again with its own synthesis. Without $(5) the
+# acquisition engine's SDC is taken.
 define layout_flow
 	@test -f $(FLOW_HOME)/Makefile || \
 	  { echo "pnr: no flow at '$(FLOW_HOME)' (set FLOW_HOME)"; exit 1; }
 	rm -rf $(call layout_work,$(1))
 	mkdir -p $(call layout_results,$(1),$(3))
 	cp $(4) $(call layout_results,$(1),$(3))/1_2_yosys.v
-	cp $(LAYOUT_SDC) $(call layout_results,$(1),$(3))/1_2_yosys.sdc
+	cp $(or $(5),$(LAYOUT_SDC)) $(call layout_results,$(1),$(3))/1_2_yosys.sdc
 	@echo "pnr-$(1): log in $(call layout_work,$(1))/flow.log"
 	@start=$$(date +%s); \
 	env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
@@ -57,12 +63,15 @@ endef
 # =============================================================================
 # Targets
 # =============================================================================
-.PHONY: pnr pnr-default pnr-stripped pnr-trk
+.PHONY: pnr pnr-default pnr-stripped pnr-trk pnr-im
 
-pnr: pnr-default pnr-stripped pnr-trk
+pnr: pnr-default pnr-stripped pnr-trk pnr-im
 
 pnr-default pnr-stripped: pnr-%: $(SYNTH_DIR)/%/netlist.v
 	$(call layout_flow,$*,$(LAYOUT_CONFIG),$(LAYOUT_DESIGN),$<)
 
 pnr-trk: $(SYNTH_DIR)/trk/netlist.v
 	$(call layout_flow,trk,$(LAYOUT_TRK_CONFIG),$(LAYOUT_TRK_DESIGN),$<)
+
+pnr-im: $(SYNTH_DIR)/im/netlist.v
+	$(call layout_flow,im,$(LAYOUT_IM_CONFIG),$(LAYOUT_IM_DESIGN),$<,$(LAYOUT_IM_SDC))
