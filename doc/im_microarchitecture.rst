@@ -221,7 +221,9 @@ its own pipeline in phase j + k, so each stage follows the one before it by
 one cycle and the four stages take their multiplier slots in turn. Every step
 of a sample ends by phase 21, and the output register and the snapshot are
 loaded at the end of phase 23, so the bank holds one sample at a time and
-needs no state forwarding between samples.
+needs no state forwarding between samples. The stages read the settings of
+the sample's bank in every phase rather than a copy, which relies on the
+commit lockout to keep that bank unchanged while the sample is inside.
 
 The steps of one stage are listed below. The multiplier result of a request
 issued in step j is read in step j + 3, and the ratio result in step j + 4.
