@@ -236,3 +236,8 @@ For the banks it counts, per bank, the samples between their arrival and
 their output, and it requires that a commit finds none in the bank it
 overwrites, except one leaving in the commit's own cycle. The window
 outcomes are checked as in the proof.
+
+The assertions ran without firing in the test modules ``pass``,
+``windows``, ``lockout``, ``reset``, ``random``, ``stream``, ``events``,
+``pulses``, ``blanker``, ``regs``, ``limits`` and ``agc``. The ``tone`` and
+``tones`` modules were not run with them.
