@@ -27,6 +27,7 @@ include tools/pnr.mk
 include tools/eq.mk
 include dv/coverage/coverage.mk
 include dv/coverage/trk_coverage.mk
+include dv/coverage/im_coverage.mk
 include formal/formal.mk
 include formal/trk_formal.mk
 include formal/im_formal.mk
@@ -123,8 +124,8 @@ test-heavy-gain: $(TB_LIST)
 test-heavy-latency: $(TB_LIST)
 	$(call sim_cocotb,heavy_latency,test_bba_latency,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
 
-# Line, branch and cover point coverage of both blocks
-coverage: coverage-trk
+# Line, branch and cover point coverage of the three blocks
+coverage: coverage-trk coverage-im
 
 # -----------------------------------------------------------------------------
 # Tracking bank tests
