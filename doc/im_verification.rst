@@ -236,37 +236,101 @@ AGC, settling after a 20 dB fall               152,576 samples, bound 2^18
 Cover points
 ============
 
-The cover points the block needs are listed below with the scenario module
-that reaches each, as seen on the model's records of its run. They are not yet
-written as cover properties.
+The cover points are SystemVerilog cover properties in
+``dv/coverage/bba_im_cover.sv``, bound into ``bba_im_top`` by
+``dv/coverage/bba_im_cover_bind.sv`` and disabled in the internal reset.
+``make coverage-im`` builds the harness once under Verilator with line,
+branch and user coverage, runs every scenario module of ``make test-im``
+except the gate-level one on seed 1, merges the data and fails when the
+lines or branches of ``rtl/im/``, the input FIFO and the reset synchronizer
+fall below 90%, when a cover point is not hit or when a run fails. Every
+exclusion and its reason is kept in ``dv/coverage/im_exclusions.txt``.
 
-===================================================== ===============
-Cover point                                           Module
-===================================================== ===============
-sample lost with four waiting                         events, random
-burst of four in consecutive cycles, none lost        events
-empty sweep between two accepted samples              events, random
-COMMIT refused 574 and 575 cycles after an accepted   events
-COMMIT accepted exactly 576 cycles after              events
-sample arriving in the access cycle of a COMMIT       events
-window published, window missed                       events
-WINDOW cleared in the output cycle of a window end    events
-sticky bit set and cleared in one cycle               events
-window ended by a lowered W                           events
-sample exceeding in relative and in absolute mode     blanker
-pre-window marking across an empty sweep              random
-post-window extended by a later exceeding sample      pulses
-run limit reached, suspension started                 blanker
-suspension ended after 4 x 2^f samples                blanker
-blanked sample held in an ON or AUTO stage            pulses
-zero candidate outside the circle, inward move        limits
-engagement in AUTO and in ON                          tone
-release in AUTO                                       random
-restart of an engaged stage                           events
-AGC step up and step down                             agc
-AGC step held at GAIN_MAX and at GAIN_MIN             agc
-output clip, input clip                               limits
-===================================================== ===============
+Results
+-------
+
+The line and branch figures of the run are listed below by unit. No line or
+branch is excluded.
+
+=========================== =================== ===============
+Unit                        Lines               Branches
+=========================== =================== ===============
+ingress                     45/45               22/22
+pulse blanker               114/114             49/49
+notch bank                  319/322             140/141
+requantizer and AGC         177/179             98/99
+monitor                     61/61               18/18
+control and registers       267/267             72/72
+FIFO and reset synchronizer 23/23               19/19
+total                       1,006/1,011 (99.5%) 418/420 (99.5%)
+=========================== =================== ===============
+
+The flow took 304 s with two runs at a time, 75 s of it for the build. The
+longest module is agc at 105 s and the runs add up to 398 s, so on eight
+cores the flow should take about three minutes. It was not run with eight
+runs at a time, because the machine was shared.
+
+Two places are not reached. Both can be reached by a test, so they are
+counted as missed rather than excluded:
+
+- the 27-bit clamp of fdiv(2g, 2^s) in both directions, which needs a large
+  g while the average Aa is still small (stage 0 ON with a zero seeded on
+  a full-scale tone at -1.2 MHz, b = 8, m = 1 and t = 16 reaches it in the
+  model within 400 samples);
+- an AGC window end with the level count exactly on target, which leaves the
+  gain unchanged (a target fraction of 0 with zero input, for example).
+
+Cover points and modules
+------------------------
+
+The cover points are listed below with the scenario module that reaches
+each, which hit it in the run, and the number of cycles in which the property
+held over all modules.
+
+================================================== =================================== ============== =========
+Cover point                                        Property                            Module              Hits
+================================================== =================================== ============== =========
+sample lost with four waiting                      ``cover_sample_lost``               events, random     4,275
+burst of four in consecutive cycles, none lost     ``cover_burst_of_four_kept``        events             1,045
+empty sweep between two accepted samples           ``cover_empty_sweep_between``       events, random       852
+window ended by a lowered W                        ``cover_window_ended_by_lowered_w`` events                13
+input clip                                         ``cover_input_clip``                limits             6,262
+COMMIT refused 574 cycles after an accepted        ``cover_commit_refused_574``        events                43
+COMMIT refused 575 cycles after an accepted        ``cover_commit_refused_575``        events                30
+COMMIT accepted exactly 576 cycles after           ``cover_commit_accepted_576``       events                45
+sample arriving in the access cycle of a COMMIT    ``cover_sample_at_commit``          events                38
+commit with a stage restart                        ``cover_commit_restart_stage``      lockout              201
+commit with an AGC restart                         ``cover_commit_restart_agc``        agc                  107
+unmapped transfer refused                          ``cover_refused_unmapped``          regs                 909
+write to a read-only register refused              ``cover_refused_read_only``         regs                 173
+staging write out of range refused                 ``cover_refused_range``             regs                 473
+window published                                   ``cover_window_published``          events                35
+window missed                                      ``cover_window_missed``             events                20
+WINDOW cleared in the output cycle of a window end ``cover_window_clear_at_end``       events                 3
+sticky bit set and cleared in one cycle            ``cover_sticky_set_and_clear``      events                 7
+sample exceeding in relative mode                  ``cover_exceed_relative``           blanker           12,206
+sample exceeding in absolute mode                  ``cover_exceed_absolute``           blanker            9,359
+pre-window marking across an empty sweep           ``cover_pre_mark_across_empty``     random               264
+post-window extended by a later exceeding sample   ``cover_post_extended``             pulses            10,580
+run limit reached, suspension started              ``cover_suspension_start``          blanker                7
+suspension ended after 4 x 2^f samples             ``cover_suspension_end``            blanker                6
+sample through a stage in OFF                      ``cover_stage_mode_off``            tone           1,104,005
+sample through a stage in ON                       ``cover_stage_mode_on``             tone             130,468
+sample through a stage in AUTO                     ``cover_stage_mode_auto``           tone             366,423
+blanked sample held in an ON or AUTO stage         ``cover_blank_held_in_stage``       pulses            26,942
+zero candidate outside the circle, inward move     ``cover_zero_inward_move``          limits            36,377
+engagement in AUTO                                 ``cover_engage_auto``               tone                 133
+engagement in ON                                   ``cover_engage_on``                 tone                  44
+release in AUTO                                    ``cover_release_auto``              random               112
+restart of an engaged stage                        ``cover_restart_engaged``           events                 8
+all four stages engaged                            ``cover_four_stages_engaged``       tones            348,945
+AGC step up                                        ``cover_agc_step_up``               agc                  204
+AGC step down                                      ``cover_agc_step_down``             agc                  392
+AGC step held at GAIN_MAX                          ``cover_agc_held_at_max``           agc                   34
+AGC step held at GAIN_MIN                          ``cover_agc_held_at_min``           agc                   26
+sample in manual gain                              ``cover_agc_manual_sample``         agc               11,501
+output clip                                        ``cover_output_clip``               limits           142,293
+================================================== =================================== ============== =========
 
 Not covered
 ===========
