@@ -116,7 +116,7 @@ test-stripped-%: $(TB_LIST)
 
 # Peak-to-floor gain over 20 seeds and the full-size latency set, about an
 # hour on one core each
-test-heavy: test-heavy-gain test-heavy-latency test-heavy-trk
+test-heavy: test-heavy-gain test-heavy-latency test-heavy-trk test-heavy-im
 
 test-heavy-gain: $(TB_LIST)
 	$(call sim_cocotb,heavy_gain,test_bba_gain,bba_tb_top,$(TB_LIST),$(SEED),bba_top)
@@ -184,6 +184,23 @@ $(IM_TB_LIST): $(IM_SIM_F) dv/im_tb/tb.f
 test-im-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb
 test-im-%: $(IM_TB_LIST)
 	$(call sim_cocotb,im_$*,test_im_$*,bba_im_tb_top,$(IM_TB_LIST),$(SEED),bba_im_top)
+
+# Performance targets of the front end at full size on the model, about a
+# quarter of an hour on three cores; model-test runs them at a reduced size
+.PHONY: model-targets-im
+model-targets-im:
+	BBA_IM_FULL=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider dv/model/test_im_targets.py -k full
+
+# Target repeats on the design at their heavy size; test-im runs them reduced
+IM_HEAVY_TESTS := $(sort $(patsubst dv/tests/test_im_heavy_%.py,%,$(wildcard dv/tests/test_im_heavy_*.py)))
+
+.PHONY: test-heavy-im
+test-heavy-im: $(addprefix test-heavy-im-,$(IM_HEAVY_TESTS))
+
+test-heavy-im-%: export BBA_IM_HEAVY := 1
+test-heavy-im-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb
+test-heavy-im-%: $(IM_TB_LIST)
+	$(call sim_cocotb,heavy_im_$*,test_im_heavy_$*,bba_im_tb_top,$(IM_TB_LIST),$(SEED),bba_im_top)
 
 clean:
 	rm -rf $(BUILD)
