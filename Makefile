@@ -202,6 +202,22 @@ test-heavy-im-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR
 test-heavy-im-%: $(IM_TB_LIST)
 	$(call sim_cocotb,heavy_im_$*,test_im_heavy_$*,bba_im_tb_top,$(IM_TB_LIST),$(SEED),bba_im_top)
 
+# -----------------------------------------------------------------------------
+# Front end chained to the acquisition engine
+# -----------------------------------------------------------------------------
+CHAIN_TB_LIST := $(BUILD)/sim/bba_chain_tb.f
+
+.PHONY: test-chain-tone
+
+test: test-chain-tone
+
+$(CHAIN_TB_LIST): $(SIM_F) $(IM_SIM_F) dv/chain_tb/tb.f
+	@mkdir -p $(@D) && printf -- '-f $(SIM_F)\n-f $(IM_SIM_F)\n-f dv/chain_tb/tb.f\n' > $@
+
+test-chain-tone: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb:$(CURDIR)/dv/chain_tb
+test-chain-tone: $(CHAIN_TB_LIST)
+	$(call sim_cocotb,chain_tone,test_chain_tone,bba_chain_tb_top,$(CHAIN_TB_LIST),$(SEED),bba_im_top)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -1,0 +1,2 @@
+dv/im_tb/bba_im_tb_top.sv
+dv/chain_tb/bba_chain_tb_top.sv
