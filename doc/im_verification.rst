@@ -332,6 +332,67 @@ sample in manual gain                              ``cover_agc_manual_sample``  
 output clip                                        ``cover_output_clip``               limits           142,293
 ================================================== =================================== ============== =========
 
+Chain test
+==========
+
+The harness ``dv/chain_tb/bba_chain_tb_top.sv`` holds the front end harness
+and the acquisition engine ``bba_top``. The front end's ``sample_valid_o``,
+``sample_i_o`` and ``sample_q_o`` are wired to the engine's
+``sample_valid_i``, ``sample_i_i`` and ``sample_q_i``, and both blocks share
+the clock and the reset. The front end keeps its own sample player, APB
+master, capture and model comparison. The engine gets a second APB master,
+driven by the engine's environment, and a result stream sink that is always
+ready. ``make test-chain-tone`` runs the module ``test_chain_tone`` in about
+a minute as part of ``make test``, with the front end starting from a
+random state drawn from the seed and the engine from unknown values.
+
+The same input is played twice, once with every notch stage in AUTO and once
+with every stage OFF, each run after its own reset. The scene and the job
+are listed below.
+
+================== =========================================================
+Item               Setting
+================== =========================================================
+noise              8 LSB per part at the 12-bit input
+tone               CW 40 dB above the noise at +2.5 MHz
+signal             BPSK at 58 dB-Hz with the slot's random code of 255
+                   chips, at -3 bins (-95.9 kHz) and a code phase of 37
+                   chips at sample 0
+front end          reset settings with the four stages in AUTO or OFF and
+                   the AGC in automatic mode, its gain loaded at 2.83 / 8 by
+                   an AGC restart
+job                timed at sample 4,096, M = 32, L = 16, K = 2, threshold
+                   for a false-alarm rate of 10^-3, window that puts the
+                   signal at hypothesis 100 and so in cell (100, 13)
+================== =========================================================
+
+The signal is 13 dB stronger than in the front end's targets because a dwell
+of 1,024 samples must find it with margin. Every output sample, read and
+interrupt edge of the front end is compared with its model. The engine's
+report must equal, bit for bit, the report of the engine's fixed-point model
+run on the front end model's output from sample 4,096. The engine's sample
+count must equal the number of front end outputs, and the report must
+arrive within 14,000 cycles of the job's last sample. With the stages in
+AUTO a stage must engage before the job starts and the report must show a
+detection with its peak in cell (100, 13). With the stages OFF no stage may
+engage and the report must not show a detection in that cell.
+
+The results of seed 1 are listed below. Seed 2 gives the same reports. The
+value of the signal cell comes from the model's final map, since the report
+carries only the peak, the second peak and the peak's neighborhood.
+
+======== ============ ========== ====== ===== ====== ========= ===========
+Stages   First        Peak cell  Peak   Floor Detect Crossings Signal cell
+         engagement
+======== ============ ========== ====== ===== ====== ========= ===========
+AUTO     sample 1,023 (100, 13)  9,836  753   1      9         9,836
+OFF      none         (305, 10)  2,762  447   1      16        294
+======== ============ ========== ====== ===== ====== ========= ===========
+
+With the stages OFF the tone, spread by the code wipe-off, lifts cells far
+from the signal over the threshold, while the signal cell stays below the
+floor. Both reports arrived 6,641 cycles after the job's last sample.
+
 Not covered
 ===========
 
