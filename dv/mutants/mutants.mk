@@ -27,6 +27,11 @@ mutants-trk:
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
+mutants-im:
+	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_IM) --work $(MUTANT_WORK)/im \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
 # New rows appended to a table; a later draw needs a seed not used before
 mutants-draw:
 	$(PYTHON) scripts/draw_mutants.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED)
