@@ -210,17 +210,16 @@ random       3     49 s     about 6,900 outputs and 1,260 transfers per seed
 ============ ===== ======== ==================================================
 
 The heavy sizes were run on the model alone, with the same checks, and give
-the figures below. The heavy sizes of the tone module (its first three
-tests), the tones module and the pulses module were also run on the design,
-in 16, 14 and 11 minutes, bit-exact with the model and so with the same
-figures.
+the figures below. The heavy sizes of the tone, tones and pulses modules were
+also run on the design, in 44, 14 and 11 minutes, bit-exact with the model
+and so with the same figures.
 
 ============================================== ==============================
 Figure                                         Heavy-size result
 ============================================== ==============================
 one tone, loss against no tone (16 ms)         0.25 dB and 0.20 dB
 one tone, loss with the stages OFF             no correlation peak left
-no interference, loss against unquantized      0.12 dB, 1.25% blanked, no
+no interference, loss against unquantized      0.06 dB, 1.18% blanked, no
 input (2^20 samples)                           engagement
 false blanking at f = 8 (2^20 samples)         1.11 times e^-T at T = 6, 1.01
                                                at T = 8
