@@ -46,7 +46,6 @@ STEP_DB = 20.0
 RECOVERY_BOUND = 0.2
 AGC_LEVEL_DB = 0.5
 AGC_SETTLE = 1 << 18
-LEVEL_WINDOW = 1024
 
 # Blanking goes on after eight time constants of the floor, which starts at
 # zero and would otherwise blank every sample up to the run limit.
@@ -601,8 +600,15 @@ def step_figure(config: "StepSettings", stepped: dict, steady: dict) -> Figure:
                   stepped["suspended"] == 0 and stepped["suspensions"] >= 1 and abs(ratio - 1.0) <= RECOVERY_BOUND)
 
 
-def agc_tail(after: int) -> int:
-    return max(8, after // LEVEL_WINDOW // 8)
+# Over one AGC window of 1,024 samples the output level scatters by about
+# 0.23 dB in steady state, so single windows leave a 0.5 dB band long after
+# the gain has settled. The level is taken over eight AGC windows instead.
+def level_window(window: int) -> int:
+    return max(2048, 8 << window)
+
+
+def agc_tail(after: int, size: int) -> int:
+    return max(4, after // size // 8)
 
 
 def agc_bound(window: int) -> int:
@@ -611,12 +617,13 @@ def agc_bound(window: int) -> int:
 
 
 def agc_figure(step: float, before: int, after: int, window: int, values: np.ndarray) -> Figure:
-    settled, steady, previous = agc_settling(values, before, LEVEL_WINDOW, agc_tail(after))
+    size = level_window(window)
+    tail = agc_tail(after, size)
+    settled, steady, previous = agc_settling(values, before, size, tail)
     bound = agc_bound(window)
     return Figure(f"AGC, {step:+.0f} dB step" + ("" if window == 10 else f", window 2^{window}"),
-                  f"within {AGC_LEVEL_DB} dB of {steady:.2f} dB after {settled} samples (bound {bound}), "
-                  f"{previous:.2f} dB before",
-                  settled <= bound and settled + agc_tail(after) * LEVEL_WINDOW < after)
+                  f"within {AGC_LEVEL_DB} dB of {steady:.2f} dB after {settled} samples (bound {bound}, level over "
+                  f"{size} samples), {previous:.2f} dB before", settled <= bound and settled + tail * size < after)
 
 
 # =============================================================================

@@ -13,8 +13,8 @@ from bba_im_env import ImEnv
 SIZES = {
     #                default   heavy
     "window":      (6,        10),
-    "before":      (2048,     32768),
-    "after":       (16384,    (1 << 18) + (1 << 16)),
+    "before":      (4096,     32768),
+    "after":       (20480,    (1 << 18) + (1 << 16)),
 }
 
 
