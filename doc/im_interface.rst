@@ -392,7 +392,10 @@ shift f, threshold factor T and absolute level A from its bank:
 - When the floor is updated, F becomes F + fdiv(P x 2^16 - F, 2^f).
 
 The floor is updated by every sample that is not blanked at entry (below).
-With blanking off, every sample updates it.
+With blanking off, every sample updates it. The floor is zero after reset,
+so software should leave blanking off for about 4 x 2^f samples before it
+turns it on. Otherwise every sample exceeds until the run limit starts a
+suspension.
 
 Entry decision
 ~~~~~~~~~~~~~~
