@@ -135,7 +135,16 @@ events       commits 574 to 577 cycles apart with three samples waiting,
 random       random settings, staging writes with random strobes, refused
              writes, commits inside and outside the lockout, reads of every
              register and arrival patterns of every kind, on three seeds
+mutants      four stages in AUTO on all-zero input past the warm count,       L-1
+             stage 0 ON with its zero seeded at 0.999 of the unit circle on a
+             full-scale tone at -1.2 MHz, and AGC windows ending with the
+             level count on target, at the reset gain and at a reloaded gain
+             above GAIN_MAX
 ============ ================================================================ ==========
+
+The mutants module holds the cases added for rows of the front end mutant
+table that survived the other modules, and for the two places that the
+coverage run did not reach (see Cover points).
 
 Besides the comparison with the model, each scenario module checks what it is
 about against a rule or figure of its own, as listed below.
@@ -175,6 +184,11 @@ events       bank tags and accepted commits against the lockout rule, window
              ends and publish flags, CHANGE set and cleared in one cycle
 random       sweeps and losses against the FIFO rule, latency of 416 cycles,
              the lockout and bank tags, and blanked samples leaving as zero
+mutants      no engagement, engaged bit or CHANGE interrupt on equal averages,
+             the adaptation term beyond 27 bits in both directions and the z
+             candidate saturated in a replay of the model's stage, the gain
+             unchanged at every window end on target, and GAIN_MAX,
+             STATUS.AGC_LIMIT and IRQ_STATUS.AGC_LIMIT applied after a reload
 ============ ================================================================
 
 Sizes and results
@@ -207,6 +221,10 @@ agc          4     126 s    settled after 78,848 samples (76,624 by the step
                             size), steady output 11.9 dB (12.1 dB expected)
 events       5     40 s     all rules met
 random       3     49 s     about 6,900 outputs and 1,260 transfers per seed
+mutants      3     9 s      term beyond 27 bits 96 times up and 61 times down,
+                            z candidate saturated on 276 samples, no
+                            engagement on zero input, gain held over 16
+                            windows on target
 ============ ===== ======== ==================================================
 
 The heavy sizes were run on the model alone, with the same checks, and give
@@ -269,8 +287,8 @@ longest module is agc at 105 s and the runs add up to 398 s, so on eight
 cores the flow should take about three minutes. It was not run with eight
 runs at a time, because the machine was shared.
 
-Two places are not reached. Both can be reached by a test, so they are
-counted as missed rather than excluded:
+Two places are not reached by the modules of this run. Both can be reached
+by a test, so they are counted as missed rather than excluded:
 
 - the 27-bit clamp of fdiv(2g, 2^s) in both directions, which needs a large
   g while the average Aa is still small (stage 0 ON with a zero seeded on
@@ -278,6 +296,12 @@ counted as missed rather than excluded:
   model within 400 samples);
 - an AGC window end with the level count exactly on target, which leaves the
   gain unchanged (a target fraction of 0 with zero input, for example).
+
+The mutants module reaches both. A coverage run of that module alone takes
+the upper clamp 96 times and the lower clamp 61 times, as the model predicts,
+and takes the arm of the AGC step that leaves the gain unchanged. The module
+is not yet in the list of ``make coverage-im``, so the figures above do not
+include it.
 
 Cover points and modules
 ------------------------
