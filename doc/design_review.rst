@@ -355,7 +355,7 @@ built, entered the same way.
      - A stage's output can reach twice its input, so a cascade sized by the
        input overflows.
      - lesser
-     - Widths sized from |a| <= max|x| / (1 - beta) and |y| <= 2 max|x| per
+     - Widths sized from \|a| <= max|x| / (1 - beta) and \|y| <= 2 max|x| per
        stage, checked by the model on every value.
      - ``test_im_limits``
    * - IM-6
@@ -364,7 +364,7 @@ built, entered the same way.
        so the notch saw-tooths and its depth at the reset settings was about
        19 dB, short of the 30 dB target. Found by the model.
      - missed requirement
-     - The inward move is 2^-16 of the zero, which keeps |z| <= 1 and gives
+     - The inward move is 2^-16 of the zero, which keeps \|z| <= 1 and gives
        over 50 dB on the model.
      - ``test_im_tone``, ``test_im_limits.zero_limit_inward_move``
    * - IM-7

@@ -358,7 +358,7 @@ Notation
 All values are integers. fdiv(v, 2^s) is v / 2^s rounded towards minus
 infinity, an arithmetic right shift. rnd(v, s) is fdiv(v + 2^(s-1), 2^s)
 for s >= 1 and v for s = 0, which rounds half up. A complex value v has
-parts vr and vi, and |v|^2 = vr^2 + vi^2. Widths given as "signed n bits"
+parts vr and vi, and \|v|^2 = vr^2 + vi^2. Widths given as "signed n bits"
 hold the value with no overflow for every input, and the sizing notes say
 why. The fixed-point model checks that no value leaves its width.
 
@@ -488,10 +488,10 @@ A stage in ON or AUTO computes:
 5. e is the position of the leading one of fdiv(Aa, 2^16), or 0 when that is
    0. The step shift is s = max(m + e - 22, 0).
 6. The candidate zc has the parts rnd(g, s) added to those of z, each
-   saturated to signed 24 bits. When zcr^2 + zci^2 <= 2^44 (|zc| <= 1), z
+   saturated to signed 24 bits. When zcr^2 + zci^2 <= 2^44 (\|zc| <= 1), z
    becomes zc. Otherwise z becomes z - fdiv(z, 2^16), per part, which moves
    it inward by a step small enough not to limit the notch depth.
-7. Each average A of a power P (Ax of |x|^2, Ay of |y|^2, Aa of |a|^2)
+7. Each average A of a power P (Ax of \|x|^2, Ay of \|y|^2, Aa of \|a|^2)
    becomes A + fdiv(P x 2^16 - A, 2^t).
 8. The warm count rises by one and saturates at 4 x 2^16. When it is at
    least 4 x 2^t, the engagement is decided on the new averages. A stage
@@ -517,13 +517,13 @@ the ratio stays near 1.
 Sizing
 ~~~~~~
 
-The stage is sized from the bounds |a| <= max|x| / (1 - beta) and
-|y| <= 2 max|x|, with beta = 1 - 2^-b, which hold because |z| <= 1. The
-input parts of stage 0 are at most 2,048, so |x| <= 2,897 for stage 0 and
-|x| <= 2^k x 2,897 for stage k. Stage 3 then has |a| < 5.94 x 10^6 and
-|y| < 46,400, inside the signed 24-bit and 18-bit parts with room for the
-rounding. The average widths follow from |x|^2 and |y|^2 below 2^35 and
-|a|^2 below 2^47.
+The stage is sized from the bounds \|a| <= max|x| / (1 - beta) and
+\|y| <= 2 max|x|, with beta = 1 - 2^-b, which hold because \|z| <= 1. The
+input parts of stage 0 are at most 2,048, so \|x| <= 2,897 for stage 0 and
+\|x| <= 2^k x 2,897 for stage k. Stage 3 then has \|a| < 5.94 x 10^6 and
+\|y| < 46,400, inside the signed 24-bit and 18-bit parts with room for the
+rounding. The average widths follow from \|x|^2 and \|y|^2 below 2^35 and
+\|a|^2 below 2^47.
 
 Requantizer
 -----------
@@ -533,10 +533,10 @@ Gain and rounding
 
 The gain is a mantissa M (16 bits with bit 15 set) and a shift G (0 to 31),
 worth M x 2^-G. Each part v of the requantizer input (signed 18 bits) gives
-r = v x M and then q = sign(r) x fdiv(|r| + 2^(G-1), 2^G) for G >= 1, or
+r = v x M and then q = sign(r) x fdiv(\|r| + 2^(G-1), 2^G) for G >= 1, or
 q = r for G = 0. This rounds half away from zero, so positive and negative
 values are treated alike. The output part is q saturated to -7 to +7. A part
-with |q| > 7 is an output clip. A blanked sample leaves as 0 + 0j and counts
+with \|q| > 7 is an output clip. A blanked sample leaves as 0 + 0j and counts
 no clip.
 
 In manual mode (``AUTO`` clear) the gain of the sample's bank (``GAIN``) is
@@ -589,19 +589,19 @@ Monitor
 The monitor counts every output sample into the current window. Per window
 it keeps:
 
-================== ======================================================
-Register           Sum or count over the window's samples
-================== ======================================================
-``MON_IN_POWER``   I^2 + Q^2 of the input sample
-``MON_RQ_POWER``   |v|^2 of the requantizer input, of samples not blanked
-``MON_OUT_POWER``  the sum of the squares of the two output parts
-``MON_BLANKED``    blanked samples
-``MON_PULSES``     first samples of pulses
+=================== ======================================================
+Register            Sum or count over the window's samples
+=================== ======================================================
+``MON_IN_POWER``    I^2 + Q^2 of the input sample
+``MON_RQ_POWER``    \|v|^2 of the requantizer input, of samples not blanked
+``MON_OUT_POWER``   the sum of the squares of the two output parts
+``MON_BLANKED``     blanked samples
+``MON_PULSES``      first samples of pulses
 ``MON_SUSPENSIONS`` samples with the suspension mark
-``MON_IN_CLIPS``   input parts at full scale
-``MON_OUT_CLIPS``  output clips
-``MON_LOST``       lost counts carried by the samples
-================== ======================================================
+``MON_IN_CLIPS``    input parts at full scale
+``MON_OUT_CLIPS``   output clips
+``MON_LOST``        lost counts carried by the samples
+=================== ======================================================
 
 The window ends with the sample that ends it at the ingress (section 7.2).
 At cycle O(n) of that sample n the window is published when

@@ -74,9 +74,9 @@ Port                            Dir   Type                    Meaning
 =============================== ===== ======================= ==========================
 ``sample_*_i``                  in    as the top              port samples
 ``control_ingress_bank_i``      in    1                       current bank
-``control_ingress_commit_i``     in    1                       pulse: commit accepted,
+``control_ingress_commit_i``    in    1                       pulse: commit accepted,
                                                               in its access cycle
-``control_ingress_restart_i``    in    ``restart_t``           restart set, with commit
+``control_ingress_restart_i``   in    ``restart_t``           restart set, with commit
 ``control_units_banks_i``       in    ``bank_t [1:0]``        both banks
 ``ingress_blanker_sweep_o``     out   ``sweep_t``             sample of the sweep,
                                                               registered, slot 0 to 23
@@ -135,7 +135,7 @@ engagement) is held in flops. The products of all four stages share one
 pipelined complex multiplier of four signed 24 x 24 multipliers on a fixed
 schedule of 24 slots per sweep. Each stage takes four slots: its filter
 product z x a', its adaptation product y x conj(a'), and two slots of
-squares (|x|^2 with |y|^2, and |zc|^2 with |a|^2). The filter products
+squares (\|x|^2 with \|y|^2, and \|zc|^2 with \|a|^2). The filter products
 depend only on each stage's own state, so the only serial path between the
 stages is the subtraction y = x - fdiv(p, 2^b) and the mode select. Every
 stage writes its state back before the next sample enters, 24 cycles later.
