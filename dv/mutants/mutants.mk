@@ -14,7 +14,7 @@ MUTANT_IDS     ?=
 
 .PHONY: mutants mutants-acq mutants-trk mutants-im mutants-draw mutants-draw-trk mutants-draw-im
 
-mutants: mutants-acq mutants-trk
+mutants: mutants-acq mutants-trk mutants-im
 
 # Every row of the table on its own copy, then the survivor check
 mutants-acq:
