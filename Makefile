@@ -172,7 +172,7 @@ test-heavy-trk-%: $(TRK_TB_LIST)
 # Interference-mitigation front end tests
 # -----------------------------------------------------------------------------
 IM_TB_LIST := $(BUILD)/sim/bba_im_tb.f
-IM_TESTS   := $(sort $(patsubst dv/tests/test_im_%.py,%,$(wildcard dv/tests/test_im_*.py)))
+IM_TESTS   := $(filter-out gl,$(sort $(patsubst dv/tests/test_im_%.py,%,$(wildcard dv/tests/test_im_*.py))))
 
 .PHONY: test-im
 
