@@ -250,6 +250,177 @@ noise step, exceeding after recovery           870 of 261,376, float blanker
 AGC, settling after a 20 dB fall               152,576 samples, bound 2^18
 ============================================== ==============================
 
+Performance targets
+===================
+
+The performance targets of the block are measured on the bit-exact model at
+full size by ``make model-targets-im``, and ``make model-test`` runs the same
+scenarios at a reduced size. Each target is also repeated on the design by a
+module ``test_im_heavy_<name>``, which ``make test-im`` runs at a default
+size and ``make test-heavy-im`` (or ``make test-heavy-im-<name>``) at its
+heavy size. A repeat compares every output, read and interrupt edge with the
+model as every module does. Its port figures (output cycles, output level and
+post-correlation SNR) are measured on the design's own outputs, and its
+figures from inside the block (engagement, zeros, stage outputs, blank and
+exceeding flags) are the model's for the same input.
+
+Unless stated otherwise, a scenario has complex noise of 8 LSB per part, a
+BPSK signal at 45 dB-Hz with a random code of 1,023 chips, and the reset
+settings with the AGC in automatic mode and its gain loaded at 2.83 divided
+by the noise deviation. Blanking, where it is used, is turned on after 8,192
+samples, once the floor has run for eight time constants. Post-correlation
+SNR is taken over the 1 ms blocks after the first millisecond, and a loss is
+the ratio to a paired run on the same noise and signal with the interference
+left out (for no interference, to the unquantized input). The scenarios of
+the full size are listed below.
+
+================ ============================================================
+Target           Full-size scenario on the model
+================ ============================================================
+stream           262,144 samples in bursts of four in consecutive cycles, one
+                 burst every four sweeps, with the four stages in AUTO
+no interference  the blanker on and the four stages in AUTO, four seeds of
+                 2^20 samples
+one tone         CW 40 dB above the noise at -6, -3.5, -1, +1, +3.5 and
+                 +6 MHz, 32 ms each, stage 0 in AUTO from z = 0, the tone
+                 measured at the stage output over the second half of the
+                 run, and the same run with stage 0 OFF
+two tones        two CW 35 dB above the noise, 32 ms each, stages 0 and 1 in
+                 AUTO, at -1.75 and +1.5, +2 and +3, -5.5 and +4, and -2.5
+                 and +1.25 MHz in both orders, each stage engaged for good
+                 within the first millisecond
+false blanking   noise of 20 LSB per part alone, through the blanker of the
+                 bit-exact model alone with one sample per sweep, because
+                 the whole model takes about five minutes per 10^7 samples.
+                 Blanking goes on after 16 x 2^f samples, and 10^7 samples
+                 follow at T = 6, 7 and 8 with f = 8, and at T = 6 and 8
+                 with f = 12. Samples in a suspension are not counted
+pulses           DME pairs 40 dB above the noise at 2,700 pairs per second
+                 from the first millisecond, 32 ms, in relative mode with pre
+                 4 and post 64. The same over a tone 40 dB above the noise at
+                 +2 MHz held by stage 0, in absolute mode at the tone's crest
+                 plus six noise deviations with pre 15 and post 64, because
+                 a relative floor would sit on the tone's power
+noise step       noise of 16 LSB per part rising by 20 dB, 2^17 samples
+                 before and 2^19 after, at T = 6, f = 8 and a run limit of
+                 2^8, and at the reset T = 8, f = 10 and 2^12. The blanked
+                 fraction from the run limit plus 8 x 2^f samples after the
+                 step is compared with a run on the same noise at the higher
+                 level throughout
+AGC              the whole input falling by 20 dB from 160 LSB per part, and
+                 rising by 20 dB from 16 LSB, 32,768 samples before the step
+                 and 327,680 after, at the reset AGC settings
+================ ============================================================
+
+The output level of the AGC target is the output power over eight AGC
+windows (8,192 samples), and its steady level is the mean over the last
+eighth of the run. Over a single window of 1,024 samples the level scatters
+by about 0.23 dB in steady state, so single windows still leave the 0.5 dB
+band at 305,152 samples after the fall although the gain has settled by
+about 74,000.
+
+The results are listed below. The figure is that of ``make model-targets-im``,
+and the repeat on the design is named beside it.
+
+===================== ======================================== ========================== ======
+Target                Figure                                   Make target                Result
+===================== ======================================== ========================== ======
+stream                262,144 outputs for 262,144 samples, up  ``model-targets-im``       met
+                      to four waiting, none lost, every output ``test-heavy-im-stream``
+                      416 cycles after its sweep and at the
+                      cycle of the FIFO rule
+no interference       no stage engaged in 4 x 2^20 samples,    ``model-targets-im``       met
+                      1.23% blanked                            ``test-heavy-im-quiet``
+no interference, loss 0.11 dB over 252 ms, bound 0.2 dB        ``model-targets-im``       met
+                                                               ``test-heavy-im-quiet``
+one tone, engagement  engaged after sample 1,023 at every      ``model-targets-im``       met
+                      offset and held, bound 4,096             ``test-heavy-im-tone``
+one tone, suppression 60.7 to 60.8 dB down at the stage output ``model-targets-im``       met
+                      (60.9 to 61.0 dB at the port), zeros     ``test-heavy-im-tone``
+                      within 52 Hz, bound 30 dB
+one tone, loss        0.04 to 0.26 dB over 31 ms, bound 2 dB   ``model-targets-im``       met
+                                                               ``test-heavy-im-tone``
+one tone, stages OFF  13.9 to 24.2 dB, and no correlation peak ``model-targets-im``       met
+                      left at -6 and -1 MHz, bound above 8 dB  ``test-heavy-im-tone``
+two tones, stages     both stages engaged for good by sample   ``model-targets-im``       met
+                      3,034 in every pair, zeros within 1.05   ``test-heavy-im-tone``
+                      kHz of their tones, bound 10 kHz
+two tones, loss       1.20, 1.25 and 0.49 dB at -1.75 and      ``model-targets-im``       missed
+                      +1.5, +2 and +3, -5.5 and +4 MHz, 1.90   ``test-heavy-im-tone``
+                      dB at -2.5 and +1.25 MHz, and 3.07 dB in
+                      the reverse order. On the design 10.0 dB
+                      at -2.5 and +1.25 MHz (seed 6, 15 ms).
+                      Bound 3 dB
+false blanking        1.149, 1.102 and 1.105 times e^-T at T = ``model-targets-im``       met
+                      6, 7 and 8 with f = 8, and 1.099 and     ``test-heavy-im-blanking``
+                      1.037 at T = 6 and 8 with f = 12, over
+                      10^7 samples each, bound 20%
+pulses, energy        99.999% of the pulse energy blanked      ``model-targets-im``       met
+                      (9.00% of the samples), over the tone    ``test-heavy-im-pulses``
+                      99.997% (6.34%), bound 99%
+pulses, loss          0.31 dB, over the tone 0.36 dB, bound 1  ``model-targets-im``       met
+                      dB                                       ``test-heavy-im-pulses``
+noise step            one suspension at each setting, and from ``model-targets-im``       met
+                      the run limit plus 8 x 2^f samples after ``test-heavy-im-blanking``
+                      the step the blanked fraction equals
+                      that of the steady run (9.445% and
+                      1.152%)
+AGC                   within 0.5 dB after 73,728 samples after ``model-targets-im``       met
+                      the fall and after the rise, steady      ``test-heavy-im-agc``
+                      12.03 and 12.00 dB, bound 2^18
+===================== ======================================== ========================== ======
+
+The two-tone loss is over its bound for tones at -2.5 and +1.25 MHz. In the
+run on the design both stages engage and stay engaged, but the zero of stage
+0 settles 0.57 kHz from the +1.25 MHz tone, which leaves that tone only
+31.6 dB down, about 3 dB above the noise, for the rest of the run. On the
+model the same pair loses 1.90 dB at another seed and 3.07 dB with the
+stages' order reversed, so the loss of two tones varies widely between runs.
+The failing runs stay in the heavy size of the tone module and in
+``make model-targets-im``.
+
+The repeats on the design are listed below with their sizes and results on
+seed 1, on a machine shared with other runs. At the default size the AGC
+window is 2^6, so the settling bound scales to 2^14 samples, the pairs of
+the pulse run come at 8,000 per second, and the false-blanking bound widens
+to four standard deviations of the expected count. The default size holds no
+loss figure, since a loss needs whole milliseconds after the first.
+
+======== ================ ================== ================ ===================
+Module   Default size     Default result     Heavy size       Heavy result
+======== ================ ================== ================ ===================
+stream   4,096 samples    14 s, met          65,536 samples   2 min, none lost,
+                                                              every output at its
+                                                              cycle, met
+quiet    16,384 samples   34 s, no           2^20 samples     30 min, no
+                          engagement, met                     engagement, loss
+                                                              0.13 dB over 63 ms,
+                                                              met
+tone     8,192 samples    35 s, engaged      16 ms per run    15 min, one tone
+         per tone run     after sample                        met with a loss of
+                          1,023, tone 60.6                    0.16 dB and no peak
+                          dB down, zeros                      left with the stage
+                          within 0.32 kHz,                    OFF, two tones
+                          met                                 missed with a loss
+                                                              of 10.0 dB
+blanking 12,288 samples,  46 s, 1.248 times  2^20 samples,    31 min, 1.157 times
+         step at f = 6    e^-T (bound        step at f = 8    e^-T, step ratio
+                          72.5%), step ratio                  1.000, met
+                          1.000, met
+pulses   16,384 and 8,192 40 s, 99.999% of   16 ms per run    13 min, 99.999% and
+         samples          the energy blanked                  99.998% blanked,
+                          in both runs, met                   loss 0.31 and 0.35
+                                                              dB, met
+agc      4,096 + 20,480   87 s, settled      32,768 + 327,680 not run, see below
+         samples, window  after 4,096        samples
+         2^6              samples (bound
+                          16,384), met
+======== ================ ================== ================ ===================
+
+The heavy size of the AGC module, 720,896 samples on the design, was not
+run. Its settling at the default size and the full-size model figures stand
+for it.
+
 Cover points
 ============
 
