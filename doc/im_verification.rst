@@ -411,15 +411,12 @@ pulses   16,384 and 8,192 40 s, 99.999% of   16 ms per run    13 min, 99.999% an
          samples          the energy blanked                  99.998% blanked,
                           in both runs, met                   loss 0.31 and 0.35
                                                               dB, met
-agc      4,096 + 20,480   87 s, settled      32,768 + 327,680 not run, see below
-         samples, window  after 4,096        samples
-         2^6              samples (bound
-                          16,384), met
+agc      4,096 + 20,480   87 s, settled      32,768 + 327,680 21 min, settled
+         samples, window  after 4,096        samples          after 73,728
+         2^6              samples (bound                      samples after the
+                          16,384), met                        fall and after the
+                                                              rise, met
 ======== ================ ================== ================ ===================
-
-The heavy size of the AGC module, 720,896 samples on the design, was not
-run. Its settling at the default size and the full-size model figures stand
-for it.
 
 Cover points
 ============
