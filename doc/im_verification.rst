@@ -587,11 +587,10 @@ floor. Both reports arrived 6,641 cycles after the job's last sample.
 Not covered
 ===========
 
-The false-blanking target is stated over 10^7 samples, and the heavy size
-runs 2^20, so it is checked at a tenth of its length. The post-correlation
-losses need whole milliseconds after the engagement, so they are measured
-only at the heavy size, which has been run on the model alone for every
-module and on the design for the tone, tones and pulses modules. A run
-limit of 2^16 and a floor time constant of 2^16, whose suspension lasts
-4 x 2^16 samples, are not reached by any test. The chained test with the
-acquisition engine and the synthesized netlist are not yet run.
+The false-blanking target is measured over 10^7 samples on the model's
+blanker alone, and the design repeats it over 2^20 samples. The
+post-correlation losses need whole milliseconds after the engagement, so
+they are measured only at the heavy sizes. A run limit of 2^16
+and a floor time constant of 2^16, whose suspension lasts 4 x 2^16 samples,
+are not reached by any test. The chained test runs one tone offset and one
+signal level.
