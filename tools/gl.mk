@@ -143,8 +143,9 @@ gl_im_filelist = @test -f $(GL_CELL_DIR)/empty.v || \
 # the block, every output, read and irq_o change checked against the model.
 # With the cocotb plug-in loaded the event-driven run managed about 15 cycles
 # a second on this netlist, so the test runs the simulator's
-# Verilator-compatible build (about 125), with every flop drawn at random
-# instead of starting at X. The reset run below covers the start from X.
+# Verilator-compatible build (45 to 125, with the load of the machine), with
+# every flop drawn at random instead of starting at X. The reset run below
+# covers the start from X.
 GL_IM_BUILD      = $(GL_DIR)/im_test/build
 GL_IM_VL_FLAGS  ?= $(GL_TRK_VL_FLAGS)
 
