@@ -425,8 +425,8 @@ The cover points are SystemVerilog cover properties in
 ``dv/coverage/bba_im_cover.sv``, bound into ``bba_im_top`` by
 ``dv/coverage/bba_im_cover_bind.sv`` and disabled in the internal reset.
 ``make coverage-im`` builds the harness once under Verilator with line,
-branch and user coverage, runs every scenario module of ``make test-im``
-except the gate-level one on seed 1, merges the data and fails when the
+branch and user coverage, runs every module of ``make test-im`` but the
+target repeats on seed 1, merges the data and fails when the
 lines or branches of ``rtl/im/``, the input FIFO and the reset synchronizer
 fall below 90%, when a cover point is not hit or when a run fails. Every
 exclusion and its reason is kept in ``dv/coverage/im_exclusions.txt``.
@@ -434,42 +434,28 @@ exclusion and its reason is kept in ``dv/coverage/im_exclusions.txt``.
 Results
 -------
 
-The line and branch figures of the run are listed below by unit. No line or
-branch is excluded.
+The line and branch figures of the run in ``make ci`` on a clean clone are
+listed below by unit. No line or branch is excluded.
 
 =========================== =================== ===============
 Unit                        Lines               Branches
 =========================== =================== ===============
 ingress                     45/45               22/22
 pulse blanker               114/114             49/49
-notch bank                  319/322             140/141
-requantizer and AGC         177/179             98/99
+notch bank                  322/322             141/141
+requantizer and AGC         179/179             99/99
 monitor                     61/61               18/18
 control and registers       267/267             72/72
 FIFO and reset synchronizer 23/23               19/19
-total                       1,006/1,011 (99.5%) 418/420 (99.5%)
+total                       1,011/1,011 (100%)  420/420 (100%)
 =========================== =================== ===============
 
-The flow took 304 s with two runs at a time, 75 s of it for the build. The
-longest module is agc at 105 s and the runs add up to 398 s, so on eight
-cores the flow should take about three minutes. It was not run with eight
-runs at a time, because the machine was shared.
-
-Two places are not reached by the modules of this run. Both can be reached
-by a test, so they are counted as missed rather than excluded:
-
-- the 27-bit clamp of fdiv(2g, 2^s) in both directions, which needs a large
-  g while the average Aa is still small (stage 0 ON with a zero seeded on
-  a full-scale tone at -1.2 MHz, b = 8, m = 1 and t = 16 reaches it in the
-  model within 400 samples);
-- an AGC window end with the level count exactly on target, which leaves the
-  gain unchanged (a target fraction of 0 with zero input, for example).
-
-The mutants module reaches both. A coverage run of that module alone takes
-the upper clamp 96 times and the lower clamp 61 times, as the model predicts,
-and takes the arm of the AGC step that leaves the gain unchanged. The module
-is not yet in the list of ``make coverage-im``, so the figures above do not
-include it.
+The run takes every module of ``make test-im`` but the target repeats, the
+mutants module included. The mutants module
+reaches the two places that the scenario modules leave out: the 27-bit clamp
+of fdiv(2g, 2^s) in both directions, which needs a large g while the average
+Aa is still small, and an AGC window end with the level count exactly on
+target, which leaves the gain unchanged.
 
 Cover points and modules
 ------------------------
