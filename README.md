@@ -1,9 +1,9 @@
 # Brownbul-ACQ
 
 Brownbul-ACQ is a family of GNSS receiver blocks in SystemVerilog that share
-one 392.832 MHz clock and a live 16.368 Msps complex sample stream of 4-bit I
-and Q, so every input sample gets a 24-cycle sweep. Each block is used alone,
-with its own top, registers, specification and tests.
+one 392.832 MHz clock and a live 16.368 Msps complex sample stream, so every
+input sample gets a 24-cycle sweep. Each block is used alone, with its own
+top, registers, specification and tests.
 
 - The acquisition engine (`bba_top`) searches 384 code-phase hypotheses at
   half-chip spacing with a 16- or 32-point FFT Doppler search and noncoherent
@@ -21,6 +21,14 @@ with its own top, registers, specification and tests.
   reports version 0x10, it is tested bit-exact against its model, and it is
   placed and routed on ASAP7 at 392.832 MHz with its routed netlist proved
   equal to the RTL.
+- The interference-mitigation front end (`bba_im_top`) sits between the
+  ADC and either of the other blocks. It blanks strong pulses, cancels up to
+  four narrowband tones with adaptive notch filters and requantizes the
+  12-bit input to the 4-bit I and Q that the other blocks take. Its ID
+  register reports version 0x01. It is built and tested bit-exact against
+  its model, connected to the acquisition engine in a chained test, and
+  placed and routed on ASAP7 at 392.832 MHz. Its equivalence proofs end
+  undecided and one target is missed (see the known issues).
 
 # Acquisition engine
 
@@ -197,6 +205,90 @@ ports unchanged, and the model changed only in its ID value.
 | gate-level test, synthesized netlist from a random start state | `make gl-trk-test` | two channels with closed loops, 3 dumps each, stops and 78 register reads, every record and read bit-exact with the model |
 | gate-level reset, synthesized netlist from an unknown state | `make gl-trk-reset` | the control outputs known on every cycle and low in reset, ID read in the first cycle after each of two resets |
 
+# Interference-mitigation front end
+
+## Front end block diagram
+
+```
+ ADC       +---------+ 12b    +-----------------+ 12b,   +--------------------+ 18b   +-------------+ 4b I/Q
+ 12b I/Q ->| ingress |------->| pulse blanker   |------->| notch bank         |------>| requantizer |-------->
+ valid     | FIFO,   | sample | power, floor,   | blank  | 4 adaptive notches | blank | gain, AGC,  | valid
+           | counter | + bank | threshold,      | flag   | one shared complex |       | 4-bit round |
+           +---------+  tag   | 16-sweep delay  |        | multiplier         |       +-------------+
+                              +-----------------+        +--------------------+              |
+ APB4 ---> control: staging registers, two setting banks, status     <--- monitor: window sums
+ irq  <---                                                                and snapshots  <---'
+```
+
+## Front end features
+
+- A 4-sample input FIFO and one sample per 24-cycle sweep, with every port
+  sample numbered (lost ones too) and tagged with its setting bank, so that
+  each sample is processed with one bank in every unit.
+- A pulse blanker with a floor averaged over 2^4 to 2^16 samples, relative
+  (factor 4 to 256) and absolute thresholds, pre-blanking of up to 15 sweeps
+  through a 16-sweep delay line, post-blanking of up to 1,023 sweeps, and a
+  run limit of 2^8 to 2^16 samples that suspends blanking for at least four
+  floor time constants.
+- Four cascaded first-order complex adaptive notch stages with normalized
+  LMS adaptation, a zero held inside the unit circle, OFF, ON and AUTO modes
+  with engage and release ratios, seeded zeros and restarts. A blanked sample
+  enters each stage as its own prediction, so a cancelled tone stays
+  cancelled across a pulse. All four stages share one pipelined complex
+  multiplier on a fixed schedule.
+- A requantizer to -7 to +7 with symmetric rounding, manual gain or a
+  count-based AGC with a limit status, and a blanked sample leaving as zero.
+- A monitor with windows of 2^10 to 2^24 samples of power sums and event
+  counts and a snapshot of every stage, published only when software has
+  read the previous one.
+- Staging registers applied by a commit to exactly the samples that arrive
+  after it, with a 576-cycle lockout, and a fixed latency of 416 cycles from
+  the sample's sweep to the output port. The output port has the form of
+  the other blocks' sample input.
+
+The ports, registers and the bit-exact processing are specified in
+`doc/im_interface.rst`. The unit contracts and the notch schedule are in
+`doc/im_microarchitecture.rst`, the proofs in `doc/im_formal.rst`, the test
+plan in `doc/im_verification.rst` and the C register header is
+`include/bba_im_regs.h`.
+
+## Front end measured results
+
+Each figure names the target that measured it. The statistical targets are
+those of the front end's plan, measured at full length on the bit-exact model
+and repeated on the RTL at a reduced length. In every top-level test every
+output sample, register read and interrupt edge of the RTL equals the
+model's.
+
+| Figure | Target | Result |
+|---|---|---|
+| outputs, reads and interrupt edges against the fixed-point model | `make test-im-<module>` (`make test`) | bit-exact in all twenty-one top-level modules and the chained test |
+| latency from the sample's sweep to the output port | `make test-im-pass`, `make formal-im` | 416 cycles for every sample, proved for every sample |
+| commit lockout with a standing FIFO backlog | `make test-im-lockout`, `make test-im-events` | commits at 574 and 575 cycles refused, at 576 and 577 accepted |
+| one tone 40 dB above the noise from z = 0, AUTO (within 4,096 samples, at least 30 dB down) | `make test-im-tone` | engaged at sample 1,023, tone 61 dB down at the stage and at the port, zero within 25 Hz |
+| four tones on four stages | `make test-im-tones` | every stage engaged at sample 1,023, zeros within 2.1 kHz of their tones |
+| DME pulse pairs over an engaged notch | `make test-im-pulses` | every pulse sample blanked, tone at least 44 dB down after every blanking run |
+| lowest threshold and floor shift (T = 4, f = 4) | `make test-im-blanker` | 3.6% of samples exceed, the same count as the float blanker |
+| 20 dB noise step | `make test-im-blanker` | suspension at exactly 2^l blanked samples, lasting 4 x 2^f samples |
+| chain with the acquisition engine under a tone 40 dB above the noise | `make test-chain-tone` | stages AUTO: detection at the signal cell (peak 9,836, floor 753); stages OFF: the signal cell (294) stays below the floor (447) and the peak is elsewhere |
+| stream at full size (one output per accepted sample, fixed latency, no loss with input bunched up to the FIFO depth) | `make model-targets-im` | 262,144 outputs for 262,144 samples in bursts of four, none lost, every output 416 cycles after its sweep; met on the RTL over 65,536 samples (`make test-heavy-im-stream`) |
+| no interference, every function in AUTO (no engagement in 2^20 samples, SNR loss at most 0.2 dB) | `make model-targets-im` | no engagement in 4 x 2^20 samples, loss 0.11 dB; on the RTL no engagement in 2^20 samples and a loss of 0.13 dB (`make test-heavy-im-quiet`) |
+| one tone 40 dB above the noise at 1 to 6 MHz on either side (engaged within 4,096 samples, 30 dB down, loss at most 2 dB, above 8 dB with the stages OFF) | `make model-targets-im` | engaged after sample 1,023, 60.7 to 60.8 dB down, zeros within 52 Hz, loss 0.04 to 0.26 dB, with the stage OFF a loss of 13.9 to 24.2 dB or no peak left; on the RTL a loss of 0.16 dB (`make test-heavy-im-tone`) |
+| two tones 35 dB above the noise (both stages engaged, zeros within 10 kHz, loss at most 3 dB) | `make model-targets-im` | both engaged by sample 3,034 and zeros within 1.05 kHz in every pair; loss 0.49 to 1.90 dB, but 3.07 dB for the pair at -2.5 and +1.25 MHz in reverse order and 10.0 dB for that pair on the RTL (`make test-heavy-im-tone`): missed |
+| false blanking with f of at least 8 and T from 6 to 8 (within 20% of e^-T over 10^7 samples) | `make model-targets-im` | 1.10 to 1.15 times e^-T at f = 8 and 1.04 to 1.10 at f = 12, on the model's blanker alone; 1.157 times on the RTL over 2^20 samples (`make test-heavy-im-blanking`) |
+| DME pulse pairs 40 dB above the noise (99% of the pulse energy blanked, loss at most 1 dB) | `make model-targets-im` | 99.999% blanked and a loss of 0.31 dB, over an engaged tone 99.997% and 0.36 dB; on the RTL 99.999% and 99.998%, 0.31 and 0.35 dB (`make test-heavy-im-pulses`) |
+| 20 dB noise step (blanked fraction back within the run limit plus 8 x 2^f samples) | `make model-targets-im` | one suspension at each setting, then the steady run's blanked fraction (9.445% and 1.152%); met on the RTL (`make test-heavy-im-blanking`) |
+| AGC after a 20 dB input step (within 0.5 dB within 2^18 samples) | `make model-targets-im` | within 0.5 dB after 73,728 samples after the fall and after the rise, the same on the RTL (`make test-heavy-im-agc`) |
+| RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-im` (`make coverage`) | 100% of lines (1,011), 100% of branches (420), 40 of 40 cover points, no exclusion |
+| deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-im` (`make mutants`) | 30 rows: 27 killed, 1 proved equivalent, 2 waived with their reasons; 3 drawn rows that did not build were replaced |
+| formal properties | `make formal-im` | sample order and latency, bank exclusivity and one outcome per window, all proved unbounded (`doc/im_formal.rst`) |
+| synthesis | `make synth-im` | 65,212 cells, 10,574 flops, no macro, worst slack +645.9 ps at 2,546 ps |
+| cells per unit, from a run that keeps the unit borders (65,112 cells) | `make synth-im` | notch 38,810, blanker 7,048, control 5,678, requantizer 5,618, monitor 4,350, ingress 1,029, top 2,579 |
+| layout at 2,546 ps, WC and BC | `make pnr-im` | 71,339 standard cells, no macro, die 17,938 um^2, cell area 9,676.9 um^2, utilization 57.5%, setup slack +552.3 / +767.3 ps, hold slack +50.7 / +17.8 ps, 0 router DRC violations, 0 of 72,374 nets unrouted |
+| equivalence with the RTL | `make eq-synth-im`, `make eq-im` | no answer: both proofs ran out of their budgets (2,729 and 2,354 s, and 3,593 s in an earlier run) with no difference found and about 15,800 points undecided |
+| gate-level test, synthesized netlist from a random start state | `make gl-im-test` | a shortened random case of 1,100 samples with a loss, blanking, an engaged stage, AGC steps, a monitor window and 226 APB transfers, 2,344 checks bit-exact with the model |
+| gate-level reset, synthesized netlist from an unknown state | `make gl-im-reset` | the control outputs and the read data known on every cycle and low in reset, ID read in the first cycle after each of two resets, every output 416 cycles after its sweep |
+
 # Building, testing and known issues
 
 ## Layout
@@ -205,14 +297,15 @@ ports unchanged, and the model changed only in its ID value.
 |---|---|
 | `rtl/` | the acquisition engine, one folder per unit, with `.f` file lists (`bba_rtl.f` for synthesis, `bba_sim.f` with checkers and macro models) |
 | `rtl/trk/` | the tracking bank, one folder per unit, with `bba_trk_rtl.f` and `bba_trk_sim.f` |
-| `dv/model/` | bit-exact fixed-point models, float models and stimulus generators of both blocks, with their own checks and the tracking loop targets |
-| `dv/tb/`, `dv/trk_tb/`, `dv/tests/` | cocotb testbenches and top-level tests (`test_bba_*`, `test_trk_*`) |
+| `rtl/im/` | the front end, one folder per unit, with `bba_im_rtl.f` and `bba_im_sim.f` |
+| `dv/model/` | bit-exact fixed-point models, float models and stimulus generators of the three blocks, with their own checks and the tracking and front end targets |
+| `dv/tb/`, `dv/trk_tb/`, `dv/im_tb/`, `dv/chain_tb/`, `dv/tests/` | cocotb testbenches and top-level tests (`test_bba_*`, `test_trk_*`, `test_im_*`, `test_chain_*`) |
 | `dv/unit/`, `dv/trk_unit/` | unit testbenches of the FFT, the detector sweep, the tracking loop processor and the tracking correlators |
-| `dv/gl/` | reset testbench of the synthesized netlist |
-| `doc/` | specifications, microarchitecture, proofs, test plans and the design review of both blocks |
+| `dv/gl/` | reset testbenches of the synthesized netlists |
+| `doc/` | specifications, microarchitecture, proofs, test plans and the design review of the three blocks |
 | `syn/` | constraints and the synthesis summary script |
 | `pnr/` | layout settings of both builds for the stock OpenROAD flow, the tracking bank's macro places, its hooks and the layout report reader |
-| `formal/` | SymbiYosys proofs of both blocks |
+| `formal/` | SymbiYosys proofs of the three blocks |
 | `scripts/` | generators of the two constant tables, the mutant draw and run, the test summary |
 | `tools/` | everything that names the team's synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
 
@@ -228,29 +321,30 @@ It runs these targets:
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on both acquisition builds and the tracking bank, every waiver in `rtl/lint/` with its reason |
-| `elab` | the synthesis tool's elaboration checks on the three builds, refusing latches, loops, undriven and multiply driven nets |
-| `test` | the models' own checks with the tracking loop targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds and thirteen tracking test modules (one also on a five-channel build), every run from a random initial state with assertions on |
-| `coverage` | the top-level modules of both blocks and the correlator unit testbench under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt` and `dv/coverage/trk_exclusions.txt`) |
-| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), and the five tracking proofs (`doc/tracking_formal.rst`) |
-| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.csv` and `dv/mutants/trk_mutants.csv`, 30 of each block, each on its own copy against its test |
+| `lint` | Verilator `-Wall` and slang on both acquisition builds, the tracking bank and the front end, every waiver in `rtl/lint/` with its reason |
+| `elab` | the synthesis tool's elaboration checks on the four builds, refusing latches, loops, undriven and multiply driven nets |
+| `test` | the models' own checks with the tracking and front end targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds, thirteen tracking test modules (one also on a five-channel build), twenty-one front end test modules (six of them the targets' RTL repeats at their CI size) and the chained test of the front end and the acquisition engine, every run from a random initial state with assertions on |
+| `coverage` | the top-level modules of the three blocks and the correlator unit testbench under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt`, `dv/coverage/trk_exclusions.txt` and `dv/coverage/im_exclusions.txt`) |
+| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), the five tracking proofs (`doc/tracking_formal.rst`) and the three front end proofs (`doc/im_formal.rst`) |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.csv`, `dv/mutants/trk_mutants.csv` and `dv/mutants/im_mutants.csv`, 30 of each block, each on its own copy against its test |
 
 The testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
 installs them, runs `make -j ci` and closes with the total of the cocotb
-tests. The test plans are `doc/verification.rst` and
-`doc/tracking_verification.rst`.
+tests. The test plans are `doc/verification.rst`,
+`doc/tracking_verification.rst` and `doc/im_verification.rst`.
 
 Targets outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour, and the tracking loop repeats on the RTL at 24, 40 and 60 dumps (`test-heavy-trk`, about 40 minutes each) |
-| `make synth` | synthesis of both acquisition builds and the tracking bank (`synth-trk`) for ASAP7 at the slow corner, about 5 minutes |
+| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour, the tracking loop repeats on the RTL at 24, 40 and 60 dumps (`test-heavy-trk`, about 40 minutes each), and the front end's target repeats on the RTL at 16 ms or 2^20 samples (`test-heavy-im`, 2 to 31 minutes each) |
+| `make synth` | synthesis of both acquisition builds, the tracking bank (`synth-trk`) and the front end (`synth-im`) for ASAP7 at the slow corner, about 8 minutes |
 | `make model-targets` | the tracking loop and measurement targets at full size on the bit-exact model, about 10 minutes on 8 cores |
-| `make pnr` | layout of both acquisition builds and the tracking bank (`pnr-trk`) under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes for each acquisition build and 7 to 17 for the tracking bank |
-| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute for each acquisition build and 2 to 3 for the tracking bank (`make eq-synth` for the synthesized netlists) |
-| `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`); the synthesized tracking netlist: a two-channel test from a random start state (`gl-trk-test`, about 17 minutes) and its reset run from an unknown state (`gl-trk-reset`) |
-| `make test-top-<module>`, `make test-stripped-<module>`, `make test-trk-<module>` | one top-level test module |
+| `make model-targets-im` | the front end's performance targets at full size on the bit-exact model, about 15 minutes |
+| `make pnr` | layout of both acquisition builds, the tracking bank (`pnr-trk`) and the front end (`pnr-im`) under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes for each acquisition build, 7 to 17 for the tracking bank and 7 for the front end |
+| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute for each acquisition build and 2 to 3 for the tracking bank, while the front end's proofs end undecided (`make eq-synth` for the synthesized netlists) |
+| `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`); the synthesized tracking netlist: a two-channel test from a random start state (`gl-trk-test`, about 17 minutes) and its reset run from an unknown state (`gl-trk-reset`); the synthesized front end netlist: a shortened random case from a random start state (`gl-im-test`, about 10 minutes) and its reset run from an unknown state (`gl-im-reset`) |
+| `make test-top-<module>`, `make test-stripped-<module>`, `make test-trk-<module>`, `make test-im-<module>` | one top-level test module |
 
 ## Known issues
 
@@ -300,3 +394,52 @@ Tracking channel bank:
   loop gain of one word per discriminator step is the largest, so an FLL pull
   in from 0.2/T at the tests' 31 us integrations takes about 140 dumps. At
   T = 1 ms the bandwidths of the plan are in range.
+
+Interference-mitigation front end:
+
+- Neither front end netlist is proved equal to the RTL. `make eq-synth-im`
+  and `make eq-im` end without an answer (exit 2) when their budgets run out,
+  after 2,354 to 3,593 s, with no difference found and about 15,800 compare
+  points undecided. Each unit synthesized and proved on its own was equal to
+  its RTL in 9 to 189 s, but those runs are not a make target. The
+  gate-level test runs in the simulator's Verilator-compatible build from a
+  random start state, because the event-driven run managed about 15 cycles
+  a second. The reset run covers the start from X.
+- The two-tone loss target (at most 3 dB) is missed for some tone pairs.
+  With tones at -2.5 and +1.25 MHz the zero of stage 0 settles 0.57 kHz from
+  the +1.25 MHz tone on the RTL run, which leaves that tone about 31.6 dB
+  down and costs 10.0 dB. The model loses 1.90 dB on that pair and 3.07 dB
+  with the stages' order reversed. The other pairs lose 0.49 to 1.25 dB. The
+  failing runs stay in `make model-targets-im` and `make test-heavy-im-tone`.
+- The statistical figures measured inside the block (engagement, zeros,
+  stage outputs, blank flags) are the model's for the same input. The RTL
+  equals the model at the output port, the registers and the interrupt in
+  every test, and the port figures of the RTL repeats are the RTL's own.
+- The false-blanking target runs over 10^7 samples on the model's blanker
+  alone, because the whole model takes about five minutes per 10^7 samples,
+  and over 2^20 samples on the RTL. The RTL repeats run 16 ms or 2^20
+  samples, one seed each, and CI runs them at a reduced size that holds no
+  SNR-loss figure.
+- Two mutant rows are waived with their reasons in
+  `dv/mutants/im_mutants.csv`: an enable of a register that is read only at
+  steps where its inputs have not changed, and a carry bit of a partial
+  product that is always zero. Neither of the script's proofs can show it.
+- The proofs cut the notch, blanker and requantizer arithmetic, so the
+  output values and the published snapshot values are covered by the
+  simulations alone. The sample-order reachability cover runs outside CI
+  (`make formal-im-reach`, about 8 minutes).
+- No test reaches a run limit or a floor time constant of 2^16, the 32-bit
+  wrap of `SAMPLE_COUNT` or `MISSED_COUNT`, or the saturation of a monitor
+  sum.
+- The chained test with the acquisition engine runs one tone offset and one
+  signal level (58 dB-Hz, 13 dB above the front end's targets), and only the
+  front end starts from a random state.
+- The floor is zero after reset, so software must leave blanking off until
+  the floor has settled, as the specification says. The ID register reports
+  version 0x01, since the missed two-tone target and the undecided
+  equivalence proofs keep the block from its release.
+- The front end repeats parts of the tracking bank's code where one shared
+  module could serve both: the ingress FIFO and sweep logic, the register
+  decode helpers and APB assertions of the control, and the harness's clock,
+  reset and sample player. Its gate-level reset bench repeats the shared
+  bench's reset sequence, because the shared bench expects a result stream.
