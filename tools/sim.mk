@@ -13,6 +13,7 @@ SIM_BUILD_DIR   ?= $(CURDIR)/build/sim
 SIM_PYTHONPATH  ?= $(CURDIR)/dv:$(CURDIR)/dv/tb:$(CURDIR)/dv/tests
 SIM_THREADS     ?= 1
 SIM_TIMESCALE   ?= 1ns/1ps
+SIM_RUN_LIMIT   ?=
 
 # Top parameters of the stripped build, as EXTRA of either macro
 SIM_STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
@@ -89,9 +90,11 @@ sim_coverage_build = rm -rf $(SIM_BUILD_DIR)/$(1) && mkdir -p $(SIM_BUILD_DIR)/$
 
 # $(call sim_cocotb_coverage,RUN,MODULE,TOP,BUILD,SEED,PLUSARGS)
 # Runs the cocotb module MODULE on the build BUILD, every register starting
-# random from SEED. The coverage data lands in RUN/coverage.dat.
+# random from SEED. The coverage data lands in RUN/coverage.dat. A run longer
+# than SIM_RUN_LIMIT seconds, where it is set, is stopped and so fails.
 sim_cocotb_coverage = rm -rf $(SIM_BUILD_DIR)/$(1) && mkdir -p $(SIM_BUILD_DIR)/$(1) && \
   { $(call sim_env,$(SIM_BUILD_DIR)/$(1),$(2),$(3),,$(5)) \
+    $(if $(SIM_RUN_LIMIT),timeout $(SIM_RUN_LIMIT)) \
     $(SIM_BUILD_DIR)/$(4)/Vtop +verilator+seed+$(5) +verilator+rand+reset+2 \
       +verilator+coverage+file+$(SIM_BUILD_DIR)/$(1)/coverage.dat \
       +bba_power_file=$(SIM_BUILD_DIR)/$(1)/power_check.txt \
