@@ -17,6 +17,9 @@ TRK_SIM_F   := rtl/trk/bba_trk_sim.f
 IM_RTL_F    := rtl/im/bba_im_rtl.f
 IM_SIM_F    := rtl/im/bba_im_sim.f
 
+# -j for a sub-make that is not already under the job server of make -j
+sub_jobs     = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(1))
+
 .DEFAULT_GOAL := all
 
 include tools/tools.mk

@@ -30,7 +30,7 @@ TRK_UNITS = ("trk/ingress", "trk/code", "trk/channel", "trk/corr", "trk/loop", "
 IM_UNITS = ("im/ingress", "im/blanker", "im/notch", "im/requant", "im/monitor", "im/control")
 
 COLUMNS = ("id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver",
-           "result")
+           "result", "seconds")
 
 TABLE_HEADER = """\
 # Mutant table of Brownbul-ACQ{block}.
@@ -42,6 +42,7 @@ TABLE_HEADER = """\
 # waiver: "equivalent: why" for a row that eqy proves equivalent on every run,
 # otherwise the reason a surviving row is accepted (at most two such rows).
 # result: written by the last run (killed, equivalent, survived, timeout or error).
+# seconds: the last run's time, which orders the next run longest first.
 """
 
 # =============================================================================

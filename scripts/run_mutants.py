@@ -5,14 +5,20 @@
 """Apply each row of the mutant table to a copy of the repository and run its test.
 
 A row is killed when its make target fails on the copy, which includes a
-testbench cycle watchdog and a failed assertion. It survives when the target
-passes. A copy whose test never starts does not build: the row leaves the
-table. A wall-clock time-out is reported as such and is never a kill.
+testbench cycle watchdog and a failed assertion. The run stops at the first
+test case that the simulation log reports as failed. It survives when the
+target passes. A copy whose test never starts does not build: the row leaves
+the table. A wall-clock time-out is reported as such and is never a kill.
+
+Several tables run in one pool, longest rows first by their last run. Under
+make -j the runs take their slots from make's job server, so the mutants and
+the other targets of one make call never run more jobs than -j allows.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import errno
 import os
 import pathlib
 import re
@@ -20,6 +26,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as tree
 
@@ -32,6 +39,62 @@ ROOT = draw_mutants.ROOT
 LEFT_OUT = ("build", ".git")
 WAIVERS_MAX = 2
 ROWS_MIN = 30
+POLL_S = 5.0
+FAILED_CASE = re.compile(r"cocotb\.regression\s+(\S+)\s+failed\s*$", re.MULTILINE)
+
+
+# =============================================================================
+# Job slots
+# =============================================================================
+class JobSlots:
+    """Slots of make's job server, or of this script alone outside make -j.
+
+    Make hands this script one implicit slot. Every further run reads a token
+    from the server and writes it back when the run ends.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.implicit_free = True
+        self.reader = self.writer = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=(\S+)", flags)
+        if not match:
+            return
+        auth = match.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                self.reader = self.writer = os.open(auth[5:], os.O_RDWR)
+            else:
+                reader, writer = (int(number) for number in auth.split(","))
+                os.fstat(reader)
+                os.fstat(writer)
+                self.reader, self.writer = reader, writer
+        except (OSError, ValueError):
+            self.reader = self.writer = None
+
+    @property
+    def shared(self) -> bool:
+        return self.reader is not None
+
+    def acquire(self):
+        with self.lock:
+            if self.implicit_free:
+                self.implicit_free = False
+                return None
+        while True:
+            try:
+                return os.read(self.reader, 1)
+            except OSError as error:
+                if error.errno != errno.EINTR:
+                    raise
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.implicit_free = True
+        else:
+            os.write(self.writer, token)
 
 
 # =============================================================================
@@ -245,7 +308,29 @@ def block_of(row) -> str:
     return row["unit"].split("/", 1)[0] if row["unit"].startswith(("trk/", "im/")) else "acq"
 
 
-def run_one(row, number: int, work: pathlib.Path, timeout: float):
+def first_failed_case(copy: pathlib.Path):
+    """The first test case that a simulation log of the copy reports as failed."""
+    for log in sorted((copy / "build" / "sim").glob("*/sim.log")):
+        match = FAILED_CASE.search(log.read_text(errors="replace"))
+        if match:
+            return match.group(1)
+    return None
+
+
+def stop(process):
+    os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
+
+
+def run_one(row, number: int, work: pathlib.Path, timeout: float, slots: JobSlots):
+    token = slots.acquire()
+    try:
+        return run_copy(row, number, work, timeout)
+    finally:
+        slots.release(token)
+
+
+def run_copy(row, number: int, work: pathlib.Path, timeout: float):
     began = time.monotonic()
     copy = make_copy(row, number, work)
 
@@ -258,17 +343,29 @@ def run_one(row, number: int, work: pathlib.Path, timeout: float):
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     log_path = work / f"{row['id']}.log"
     with open(log_path, "w") as log:
-        process = subprocess.Popen(["make", "-C", str(copy), row["test"]], stdout=log,
+        process = subprocess.Popen(["make", "-C", str(copy), "BUILD=build", row["test"]], stdout=log,
                                    stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", f"no verdict within {timeout:.0f} s", time.monotonic() - began
+        failed_case = None
+        while True:
+            try:
+                code = process.wait(timeout=POLL_S)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            failed_case = first_failed_case(copy)
+            if failed_case:
+                stop(process)
+                code = None
+                break
+            if time.monotonic() - began > timeout:
+                stop(process)
+                return "timeout", f"no verdict within {timeout:.0f} s", time.monotonic() - began
 
     seconds = time.monotonic() - began
+    if failed_case:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "killed", f"{failed_case.split('.')[-1]} (first failed case)", seconds
     called, started, failed = run_folder_verdict(copy)
     if code == 0:
         if row.get("waiver", "").strip().lower().startswith("equivalent"):
@@ -288,94 +385,67 @@ def run_one(row, number: int, work: pathlib.Path, timeout: float):
 # =============================================================================
 # Table
 # =============================================================================
-def main() -> int:
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", type=pathlib.Path, default=draw_mutants.TABLE)
-    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=float, default=900.0, help="seconds per run")
-    parser.add_argument("--units", nargs="*", help="only the rows of these units")
-    parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--no-update", action="store_true",
-                        help="leave the table as it is and write the results to --work only")
-    arguments = parser.parse_args()
+def table_block(rows) -> str:
+    return block_of(rows[0]) if rows else "acq"
 
-    table = arguments.table.resolve()
-    rows = draw_mutants.read_table(table)
-    draws = draw_mutants.read_draws(table)
-    work = arguments.work.resolve()
-    work.mkdir(parents=True, exist_ok=True)
 
-    selected = [row for row in rows
-                if (not arguments.units or row["unit"] in arguments.units)
-                and (not arguments.ids or row["id"] in arguments.ids)]
-    if not selected:
-        print("no mutant rows selected")
-        return 1
-
-    # A design that does not elaborate as it is would make every row a no-build
-    error = next(filter(None, (elaboration_error(ROOT, block)
-                               for block in sorted({block_of(row) for row in selected}))), None)
-    if error:
-        print(f"the design itself does not elaborate: {error}")
-        return 1
-
-    outcomes = {}
-    runnable = []
-    for row in selected:
+def load(path: pathlib.Path, work: pathlib.Path, arguments):
+    """One table with its selected rows, each located in the repository as it is."""
+    table = {"path": path.resolve(), "rows": draw_mutants.read_table(path),
+             "draws": draw_mutants.read_draws(path), "outcomes": {}, "runnable": []}
+    table["block"] = table_block(table["rows"])
+    table["work"] = work / table["block"]
+    table["selected"] = [row for row in table["rows"]
+                         if (not arguments.units or row["unit"] in arguments.units)
+                         and (not arguments.ids or row["id"] in arguments.ids)]
+    for row in table["selected"]:
         number = locate(row)
         if number is None:
-            outcomes[row["id"]] = ("line-gone", f"{row['file']}:{row['line']} no longer holds "
-                                   "the old text", 0.0)
-        else:
-            if number != int(row["line"]):
-                print(f"{row['id']}: old text moved from line {row['line']} to {number}")
-                row["line"] = str(number)
-            runnable.append((row, number))
+            table["outcomes"][row["id"]] = ("line-gone", f"{row['file']}:{row['line']} no longer "
+                                            "holds the old text", 0.0)
+            continue
+        if number != int(row["line"]):
+            print(f"{table['block']} {row['id']}: old text moved from line {row['line']} to {number}")
+            row["line"] = str(number)
+        table["runnable"].append((row, number))
+    return table
 
-    began = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
-        futures = {pool.submit(run_one, row, number, work, arguments.timeout): row
-                   for row, number in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            outcomes[row["id"]] = future.result()
-            result, detail, seconds = outcomes[row["id"]]
-            print(f"{row['id']} {row['test']:18} {result:9} {seconds:6.0f} s  {detail}",
-                  flush=True)
-    elapsed = time.monotonic() - began
 
-    # Results into the table; rows that do not build or lost their line leave it
+def close(table, arguments, elapsed: float):
+    """Results into the table and the verdict lines of one table."""
+    outcomes = table["outcomes"]
     kept = []
     removed = []
-    for row in rows:
+    for row in table["rows"]:
         if row["id"] in outcomes:
-            result = outcomes[row["id"]][0]
+            result, _, seconds = outcomes[row["id"]]
             if result in ("no-build", "line-gone"):
                 removed.append((row, result))
                 continue
             row["result"] = result
+            row["seconds"] = f"{seconds:.0f}"
         kept.append(row)
 
-    with open(work / "results.csv", "w", newline="") as stream:
+    table["work"].mkdir(parents=True, exist_ok=True)
+    with open(table["work"] / "results.csv", "w", newline="") as stream:
         writer = csv.writer(stream)
         writer.writerow(("id", "unit", "kind", "test", "result", "seconds", "detail"))
-        for row in selected:
+        for row in table["selected"]:
             result, detail, seconds = outcomes[row["id"]]
             writer.writerow((row["id"], row["unit"], row["kind"], row["test"], result,
                              f"{seconds:.0f}", detail))
 
     if not arguments.no_update:
-        draw_mutants.write_table(table, kept, draws)
+        draw_mutants.write_table(table["path"], kept, table["draws"])
 
-    # Verdict
+    name = table["path"].name
     counts = {}
     for result, _, _ in outcomes.values():
         counts[result] = counts.get(result, 0) + 1
-    print(f"{len(outcomes)} mutants in {elapsed:.0f} s: "
+    print(f"{name}: {len(outcomes)} mutants in {elapsed:.0f} s: "
           + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     for row, result in removed:
-        print(f"{row['id']}: {result}, removed from the table ({row['file']}:{row['line']})")
+        print(f"{name} {row['id']}: {result}, removed from the table ({row['file']}:{row['line']})")
 
     failures = []
     # A proved equivalence is not a waiver
@@ -383,7 +453,7 @@ def main() -> int:
               and not row["waiver"].strip().lower().startswith("equivalent")]
     if len(waived) > WAIVERS_MAX:
         failures.append(f"{len(waived)} waivers, at most {WAIVERS_MAX} allowed")
-    for row in selected:
+    for row in table["selected"]:
         result = outcomes[row["id"]][0]
         if result == "survived" and row not in waived:
             failures.append(f"{row['id']} survived {row['test']} without a waiver or proof")
@@ -393,6 +463,64 @@ def main() -> int:
             failures.append(f"{row['id']} could not run its test")
     if not arguments.units and not arguments.ids and len(kept) < ROWS_MIN:
         failures.append(f"the table holds {len(kept)} rows, fewer than {ROWS_MIN}: draw more")
+    return [f"{name}: {failure}" for failure in failures]
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=pathlib.Path, action="append",
+                        help="a mutant table, once for each (default: the acquisition table)")
+    parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "mutants",
+                        help="folder of the copies, one subfolder for each block")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="runs at once outside make -j")
+    parser.add_argument("--timeout", type=float, default=1800.0, help="seconds per run")
+    parser.add_argument("--units", nargs="*", help="only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--no-update", action="store_true",
+                        help="leave the tables as they are and write the results to --work only")
+    arguments = parser.parse_args()
+
+    work = arguments.work.resolve()
+    tables = [load(path, work, arguments) for path in arguments.table or [draw_mutants.TABLE]]
+    if not any(table["selected"] for table in tables):
+        print("no mutant rows selected")
+        return 1
+
+    # A design that does not elaborate as it is would make every row a no-build
+    blocks = sorted({table["block"] for table in tables if table["selected"]})
+    error = next(filter(None, (elaboration_error(ROOT, block) for block in blocks)), None)
+    if error:
+        print(f"the design itself does not elaborate: {error}")
+        return 1
+
+    # Longest rows first, so that the pool does not end on one long run
+    runs = [(table, row, number) for table in tables for row, number in table["runnable"]]
+    runs.sort(key=lambda run: -float(run[1].get("seconds") or 0))
+
+    slots = JobSlots()
+    workers = len(runs) if slots.shared else max(arguments.jobs, 1)
+    print(f"{len(runs)} runs, slots from "
+          + ("make's job server" if slots.shared else f"{workers} workers of this script"))
+    began = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(workers, 1)) as pool:
+        futures = {}
+        for table, row, number in runs:
+            table["work"].mkdir(parents=True, exist_ok=True)
+            future = pool.submit(run_one, row, number, table["work"], arguments.timeout, slots)
+            futures[future] = (table, row)
+        for future in concurrent.futures.as_completed(futures):
+            table, row = futures[future]
+            table["outcomes"][row["id"]] = future.result()
+            result, detail, seconds = table["outcomes"][row["id"]]
+            print(f"{table['block']:3} {row['id']} {row['test']:18} {result:9} {seconds:6.0f} s  "
+                  f"{detail}", flush=True)
+    elapsed = time.monotonic() - began
+
+    failures = []
+    for table in tables:
+        if table["selected"]:
+            failures += close(table, arguments, elapsed)
     for failure in failures:
         print(f"FAIL: {failure}")
     return 1 if failures else 0

@@ -22,7 +22,7 @@ COV_SOURCES    := dv/coverage/bba_cover.sv dv/coverage/bba_cover_bind.sv
 coverage:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(COV_MAKEFILE) coverage-build || exit 1; \
-	$(MAKE) --no-print-directory -f $(COV_MAKEFILE) -k -j $(COV_JOBS) coverage-runs; \
+	$(MAKE) --no-print-directory -f $(COV_MAKEFILE) -k $(call sub_jobs,$(COV_JOBS)) coverage-runs; \
 	$(MAKE) --no-print-directory -f $(COV_MAKEFILE) coverage-report; status=$$?; \
 	echo "coverage: $$(( $$(date +%s) - start )) s"; exit $$status
 

@@ -24,15 +24,15 @@ IM_COV_SCOPE      := rtl/im/ rtl/common/bba_reset_sync.sv rtl/common/bba_fifo.sv
 # -----------------------------------------------------------------------------
 # Whole flow
 # -----------------------------------------------------------------------------
-# A run that hangs is stopped with the others after IM_COV_LIMIT seconds and
-# then fails the check for want of its verdict.
+# A run longer than IM_COV_LIMIT seconds is stopped and then fails the check
+# for want of its verdict. The limit starts with the run, not while it waits
+# for a job slot.
 coverage-im:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(IM_COV_MAKEFILE) coverage-im-build || exit 1; \
 	rm -rf $(IM_COV_DIR)/run_*; \
-	timeout $(IM_COV_LIMIT) $(MAKE) --no-print-directory -f $(IM_COV_MAKEFILE) -k \
-	  -j $(IM_COV_JOBS) coverage-im-runs; \
-	[ $$? -ne 124 ] || echo "coverage-im: runs stopped after $(IM_COV_LIMIT) s"; \
+	$(MAKE) --no-print-directory -f $(IM_COV_MAKEFILE) -k \
+	  $(call sub_jobs,$(IM_COV_JOBS)) coverage-im-runs; \
 	$(MAKE) --no-print-directory -f $(IM_COV_MAKEFILE) coverage-im-report; status=$$?; \
 	echo "coverage-im: $$(( $$(date +%s) - start )) s"; exit $$status
 
@@ -52,6 +52,7 @@ coverage-im-build: $(IM_COV_LIST)
 coverage-im-runs: $(addprefix coverage-im-run-,$(IM_COV_TESTS))
 
 coverage-im-run-%: SIM_BUILD_DIR := $(IM_COV_DIR)
+coverage-im-run-%: SIM_RUN_LIMIT := $(IM_COV_LIMIT)
 coverage-im-run-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb
 coverage-im-run-%:
 	@rm -f $(IM_COV_DIR)/run_$*.verdict

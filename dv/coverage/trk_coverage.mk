@@ -35,15 +35,15 @@ TRK_COV_SCOPE      := rtl/trk/ rtl/common/ rtl/ingress/bba_mixer.sv rtl/ingress/
 # -----------------------------------------------------------------------------
 # Whole flow
 # -----------------------------------------------------------------------------
-# A run that hangs is stopped with the others after TRK_COV_LIMIT seconds and
-# then fails the check for want of its verdict.
+# A run longer than TRK_COV_LIMIT seconds is stopped and then fails the check
+# for want of its verdict. The limit starts with the run, not while it waits
+# for a job slot.
 coverage-trk:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) coverage-trk-build || exit 1; \
 	rm -rf $(TRK_COV_DIR)/run_*; \
-	timeout $(TRK_COV_LIMIT) $(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) -k \
-	  -j $(TRK_COV_JOBS) coverage-trk-runs; \
-	[ $$? -ne 124 ] || echo "coverage-trk: runs stopped after $(TRK_COV_LIMIT) s"; \
+	$(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) -k \
+	  $(call sub_jobs,$(TRK_COV_JOBS)) coverage-trk-runs; \
 	$(MAKE) --no-print-directory -f $(TRK_COV_MAKEFILE) coverage-trk-report; status=$$?; \
 	echo "coverage-trk: $$(( $$(date +%s) - start )) s"; exit $$status
 
@@ -67,6 +67,7 @@ coverage-trk-build: $(TRK_COV_LIST) $(TRK_COV_UNIT_LIST)
 coverage-trk-runs: $(addprefix coverage-trk-run-,$(TRK_COV_TESTS)) coverage-trk-unit-corr
 
 coverage-trk-run-%: SIM_BUILD_DIR := $(TRK_COV_DIR)
+coverage-trk-run-%: SIM_RUN_LIMIT := $(TRK_COV_LIMIT)
 coverage-trk-run-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/trk_tb
 coverage-trk-run-%:
 	@rm -f $(TRK_COV_DIR)/run_$*.verdict
@@ -78,6 +79,7 @@ coverage-trk-run-%:
 	  exit $$status
 
 coverage-trk-unit-corr: SIM_BUILD_DIR := $(TRK_COV_DIR)
+coverage-trk-unit-corr: SIM_RUN_LIMIT := $(TRK_COV_LIMIT)
 coverage-trk-unit-corr: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/trk_unit/corr
 coverage-trk-unit-corr:
 	@rm -f $(TRK_COV_DIR)/run_unit_corr.verdict

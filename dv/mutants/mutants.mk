@@ -8,29 +8,30 @@ MUTANT_IM      ?= dv/mutants/im_mutants.csv
 MUTANT_SEED    ?= 1
 MUTANT_WORK    ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS    ?= $(JOBS)
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1800
 MUTANT_UNITS   ?=
 MUTANT_IDS     ?=
 
 .PHONY: mutants mutants-acq mutants-trk mutants-im mutants-draw mutants-draw-trk mutants-draw-im
 
-mutants: mutants-acq mutants-trk mutants-im
+# Every row of the given tables on its own copy, then the survivor check. Under
+# make -j the runs take their slots from make's job server.
+mutant_run = $(PYTHON) scripts/run_mutants.py $(addprefix --table ,$(1)) --work $(MUTANT_WORK) \
+  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
-# Every row of the table on its own copy, then the survivor check
+# The three tables share one pool, so the longest rows of every block start first
+mutants:
+	+$(call mutant_run,$(MUTANT_TABLE) $(MUTANT_TRK) $(MUTANT_IM))
+
 mutants-acq:
-	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	+$(call mutant_run,$(MUTANT_TABLE))
 
 mutants-trk:
-	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TRK) --work $(MUTANT_WORK)/trk \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	+$(call mutant_run,$(MUTANT_TRK))
 
 mutants-im:
-	$(PYTHON) scripts/run_mutants.py --table $(MUTANT_IM) --work $(MUTANT_WORK)/im \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	+$(call mutant_run,$(MUTANT_IM))
 
 # New rows appended to a table; a later draw needs a seed not used before
 mutants-draw:
