@@ -43,10 +43,11 @@ all: ci
 formal: formal-im-ci
 
 # The proofs run first and alone: beside the simulations of both blocks their
-# solvers get too little of the machine to finish inside their time-outs.
+# solvers get too little of the machine to finish inside their time-outs. The
+# coverage builds are the longest chains, so they start first.
 ci:
 	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory lint elab test coverage mutants
+	$(MAKE) --no-print-directory coverage mutants lint elab test
 
 # -----------------------------------------------------------------------------
 # Lint
