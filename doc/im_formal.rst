@@ -7,12 +7,13 @@ Brownbul-ACQ interference-mitigation front end: formal proofs
 Proof set
 =========
 
-Three properties of the front end are proved with SymbiYosys. Every accepted
+Four properties of the front end are proved with SymbiYosys. Every accepted
 sample leaves the output port exactly once, in order of acceptance, in cycle
 O = S + 416 after its sweep cycle S. No setting bank is overwritten while a
 sample tagged with it is inside the block, from its arrival to its output
 cycle. Every window end yields exactly one published snapshot or one
-missed-window count. Each harness in ``formal/`` instantiates the RTL units
+missed-window count. ``SAMPLE_COUNT`` and ``MISSED_COUNT`` count every event
+and wrap from 2^32 - 1 to zero. Each harness in ``formal/`` instantiates the RTL units
 as they are and drives their neighbours with free inputs under the
 assumptions given below.
 
@@ -44,13 +45,17 @@ Bank exclusive ``bba_im_formal_banks``   held    k-induction proved  unbounded  
 Bank exclusive ``bba_im_formal_banks``   reach   BMC cover   reached 8 cycles   1 s
 Window outcome ``bba_im_formal_windows`` outcome k-induction proved  unbounded  4 s
 Window outcome ``bba_im_formal_windows`` reach   BMC cover   reached 12 cycles  5 s
+Count wrap     ``bba_im_formal_counts``  counts  k-induction proved  unbounded  5 s
+Count wrap     ``bba_im_formal_counts``  wrap    BMC cover   reached 4 cycles   14 s
+Count wrap     ``bba_im_formal_counts``  check   BMC         passed  12 cycles  13 s
 Sample order   ``bba_im_formal_order``   reach   BMC cover   reached 445 cycles 7 min 48 s
 ============== ========================= ======= =========== ======= ========== ==========
 
 Every proof is a k-induction of length 2 with Bitwuzla, so each result holds
 for unbounded time. The cover tasks show that the watched events are
 reachable from reset, and the depth given for them is the bound of the
-search. The sample order cover is not in CI, because it runs far past the
+search, except the count wrap cover, which starts from a free state (see
+Count wrap). The sample order cover is not in CI, because it runs far past the
 time-out of a CI task (``make formal-im-reach``).
 
 Sample order
@@ -200,6 +205,56 @@ included, which ``h_number`` ties to the monitor's index. A window end is
 the sample that ``a_tag`` tags by the ingress rule, and ``a_watched_port``
 shows that this tag reaches the monitor in the sample's output cycle, so
 every window end at the ingress yields exactly one outcome.
+
+Count wrap
+==========
+
+Harness
+-------
+
+The 32-bit counts wrap after 2^32 events, which no simulation reaches, since
+2^32 samples take about 1.0 x 10^11 cycles. The harness contains the
+ingress, the monitor and the control unit as they are. The sample port, the
+monitor's output sample, floor and stage snapshots and the register port are
+free. The register port is held to the APB4 rule that an access phase
+follows a setup phase to the same address and direction, because the read
+data of an access is taken from the setup phase. The harness counts the
+samples at the port and the window ends that find ``IRQ_STATUS.WINDOW`` set
+at the start of their output cycle, each in its own 32-bit counter that wraps.
+
+Assertions and tasks
+--------------------
+
+The assertions are listed below.
+
+======================== ========================================================
+Assertion                Requirement
+======================== ========================================================
+``a_sample_count``       the ingress count equals the harness's sample count
+``a_missed_count``       the monitor's missed count equals the harness's count
+                         of discarded windows
+``a_sample_read``        a read of ``SAMPLE_COUNT`` returns the sample count as
+                         it stands at the start of the access cycle
+``a_missed_read``        a read of ``MISSED_COUNT`` returns the discarded-window
+                         count in the same way
+======================== ========================================================
+
+The ``counts`` task proves the assertions by induction from a reset in the
+first cycle. The induction step starts from any state in which the
+assertions held for two cycles, the harness's counts at 2^32 - 1 included, so
+the step from 2^32 - 1 to zero is part of the proof. The ``wrap`` and
+``check`` tasks are built with ``FREE_START``: every register starts free,
+the reset never comes, the harness's counts start equal to the block's, and
+no access is in the first cycle, whose read data would come from the free
+state. The ``wrap`` task covers ``c_sample_wrap`` and ``c_missed_wrap``, a
+read of each count returning zero after a read of the same count that
+returned 2^32 - 1 with exactly one event between them. Both are reached in
+step 4. The ``check`` task holds the four assertions along 12 cycles from the
+same free start.
+
+With the harness's counts saturating at 2^32 - 1 instead of wrapping, the
+``counts`` task fails on ``a_missed_count`` in its induction step, so the
+proof depends on the wrap.
 
 Fault checks
 ============
