@@ -18,6 +18,10 @@ SIM_RUN_LIMIT   ?=
 # Top parameters of the stripped build, as EXTRA of either macro
 SIM_STRIPPED    := -GSecondaryEnable=0 -GDopplerRateEnable=0 -GNeighborhoodEnable=0
 
+# Every instance of a second module also starting from a random state, as
+# EXTRA of sim_cocotb
+sim_random_part  = --two-state-module $(1)
+
 # cocotb hook-up, looked up only when a run needs it
 SIM_COCOTB_CFG   = $(SIM_PYTHON) -m cocotb_tools.config
 SIM_PYGPI_BIN    = $(shell $(SIM_COCOTB_CFG) --python-bin)
