@@ -198,22 +198,29 @@ model-targets-im:
 # Target repeats on the design at their heavy size; test-im runs them reduced
 IM_HEAVY_TESTS := $(sort $(patsubst dv/tests/test_im_heavy_%.py,%,$(wildcard dv/tests/test_im_heavy_*.py)))
 
+# Test modules of test-im with a heavy size of their own
+IM_HEAVY_MODULES := extremes
+
 .PHONY: test-heavy-im
-test-heavy-im: $(addprefix test-heavy-im-,$(IM_HEAVY_TESTS))
+test-heavy-im: $(addprefix test-heavy-im-,$(IM_HEAVY_TESTS) $(IM_HEAVY_MODULES))
 
 test-heavy-im-%: export BBA_IM_HEAVY := 1
 test-heavy-im-%: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb
 test-heavy-im-%: $(IM_TB_LIST)
 	$(call sim_cocotb,heavy_im_$*,test_im_heavy_$*,bba_im_tb_top,$(IM_TB_LIST),$(SEED),bba_im_top)
 
+$(addprefix test-heavy-im-,$(IM_HEAVY_MODULES)): test-heavy-im-%: $(IM_TB_LIST)
+	$(call sim_cocotb,heavy_im_$*,test_im_$*,bba_im_tb_top,$(IM_TB_LIST),$(SEED),bba_im_top)
+
 # -----------------------------------------------------------------------------
 # Front end chained to the acquisition engine
 # -----------------------------------------------------------------------------
 CHAIN_TB_LIST := $(BUILD)/sim/bba_chain_tb.f
 
-.PHONY: test-chain-tone
+.PHONY: test-chain-tone test-heavy-chain
 
 test: test-chain-tone
+test-heavy: test-heavy-chain
 
 $(CHAIN_TB_LIST): $(SIM_F) $(IM_SIM_F) dv/chain_tb/tb.f
 	@mkdir -p $(@D) && printf -- '-f $(SIM_F)\n-f $(IM_SIM_F)\n-f dv/chain_tb/tb.f\n' > $@
@@ -221,6 +228,12 @@ $(CHAIN_TB_LIST): $(SIM_F) $(IM_SIM_F) dv/chain_tb/tb.f
 test-chain-tone: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb:$(CURDIR)/dv/chain_tb
 test-chain-tone: $(CHAIN_TB_LIST)
 	$(call sim_cocotb,chain_tone,test_chain_tone,bba_chain_tb_top,$(CHAIN_TB_LIST),$(SEED),bba_im_top)
+
+# Two more tone offsets and a signal 10 dB weaker, both blocks from a random
+# state, about 12 minutes
+test-heavy-chain: SIM_PYTHONPATH := $(SIM_PYTHONPATH):$(CURDIR)/dv/model:$(CURDIR)/dv/im_tb:$(CURDIR)/dv/chain_tb
+test-heavy-chain: $(CHAIN_TB_LIST)
+	$(call sim_cocotb,heavy_chain,test_chain_heavy,bba_chain_tb_top,$(CHAIN_TB_LIST),$(SEED),bba_im_top,$(call sim_random_part,bba_top))
 
 clean:
 	rm -rf $(BUILD)
