@@ -19,8 +19,9 @@ package bba_im_pkg;
 
   // Cycles from the first cycle of a sample's sweep to each hand-over
   localparam int unsigned NotchEntryCycle = DelaySweeps * SweepCycles;
+  localparam int unsigned RequantSteps = 8;
   localparam int unsigned RequantEntryCycle = NotchEntryCycle + SweepCycles;
-  localparam int unsigned LatencyCycles = RequantEntryCycle + 8;
+  localparam int unsigned LatencyCycles = RequantEntryCycle + RequantSteps;
   localparam int unsigned LockoutCycles = 576;
   localparam int unsigned LockoutWidth = 10;
 
@@ -51,7 +52,8 @@ package bba_im_pkg;
   localparam int unsigned ZeroWidth = 24;
   localparam int unsigned ZeroFracWidth = 22;
   localparam int unsigned SeedWidth = 16;
-  localparam int unsigned SeedShift = ZeroFracWidth - 14;
+  localparam int unsigned SeedFracWidth = 14;
+  localparam int unsigned SeedShift = ZeroFracWidth - SeedFracWidth;
   localparam int unsigned ShrinkShift = 16;
   localparam int unsigned AvgFracWidth = 16;
   localparam int unsigned StagePowerWidth = 36;
@@ -101,6 +103,8 @@ package bba_im_pkg;
   // ===========================================================================
   localparam int unsigned ApbAddrWidth = 10;
   localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
+  localparam int unsigned ApbProtWidth = 3;
   localparam logic [15:0] BlockId = 16'hBBA2;
   localparam logic [7:0] Version = 8'h01;
   localparam int unsigned IrqCount = 9;
