@@ -16,6 +16,7 @@ module bba_im_agc
     input logic                                       requant_agc_blank_i,
     input gain_t                                      requant_agc_gain_i,
     input logic                                       requant_agc_count_i,
+    input logic                                       requant_agc_update_i,
     input logic     [PartCount-1:0][RoundedWidth-1:0] requant_agc_magnitude_i,
 
     output gain_t agc_requant_gain_o,
@@ -50,7 +51,6 @@ module bba_im_agc
   logic                        counted;
   logic                        window_end;
 
-  logic                        valid_s6;
   logic                        window_end_s6;
   logic  [LevelCountWidth-1:0] level_s6;
 
@@ -63,7 +63,6 @@ module bba_im_agc
   gain_t                       up_gain;
   gain_t                       stepped_gain;
 
-  logic                        valid_s7;
   logic                        window_end_s7;
   gain_t                       stepped_s7;
 
@@ -118,10 +117,8 @@ module bba_im_agc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_s6      <= 1'b0;
       window_end_s6 <= 1'b0;
     end else begin
-      valid_s6      <= requant_agc_count_i;
       window_end_s6 <= requant_agc_count_i && window_end;
     end
   end
@@ -175,10 +172,8 @@ module bba_im_agc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_s7      <= 1'b0;
       window_end_s7 <= 1'b0;
     end else begin
-      valid_s7      <= valid_s6;
       window_end_s7 <= window_end_s6;
     end
   end
@@ -229,7 +224,7 @@ module bba_im_agc
     if (!rst_ni) begin
       gain_q  <= GainReset;
       limit_q <= 1'b0;
-    end else if (valid_s7) begin
+    end else if (requant_agc_update_i) begin
       gain_q  <= next_gain;
       limit_q <= next_limit;
     end

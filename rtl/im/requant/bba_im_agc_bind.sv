@@ -13,7 +13,7 @@ bind bba_im_agc bba_im_agc_checker u_agc_checker (
     .stepped_s7               (stepped_s7),
     .samples_q                (samples_q),
     .level_q                  (level_q),
-    .valid_s7                 (valid_s7),
+    .valid_s7                 (requant_agc_update_i),
     .window_end_s7            (window_end_s7),
     .agc_requant_next_gain_o  (agc_requant_next_gain_o),
     .agc_requant_limit_o      (agc_requant_limit_o),

@@ -33,6 +33,12 @@ module bba_im_requant
   localparam int unsigned TruncatedWidth = RoundedWidth + 1;
   localparam logic [TruncatedWidth-1:0] ClipThreshold = TruncatedWidth'(2 * OutputMax + 1);
 
+  // The steps are written out below, seven of them and the port register.
+  // The front end latency counts them as RequantSteps.
+  if (RequantSteps != 8) begin : g_steps_mismatch
+    $error("requantizer has 8 steps, RequantSteps is %0d", RequantSteps);
+  end
+
   // Side values of the sample in flight
   typedef struct packed {
     tag_t                  tag;
@@ -225,6 +231,7 @@ module bba_im_requant
       .requant_agc_blank_i      (held_q.blank),
       .requant_agc_gain_i       (held_q.gain),
       .requant_agc_count_i      (valid_s5),
+      .requant_agc_update_i     (valid_s7),
       .requant_agc_magnitude_i  (rounded_s5),
       .agc_requant_gain_o       (agc_requant_gain),
       .agc_requant_next_gain_o  (agc_requant_next_gain),

@@ -7,6 +7,8 @@ bind bba_im_requant bba_im_requant_checker u_requant_checker (
     .rst_ni                  (rst_ni),
     .notch_requant_sample_i  (notch_requant_sample_i),
     .entry_gain              (entry_gain),
+    .entry_agc               (entry_agc),
+    .sample_agc              (sample_agc),
     .requant_port_valid_o    (requant_port_valid_o),
     .requant_port_i_o        (requant_port_i_o),
     .requant_port_q_o        (requant_port_q_o),

@@ -14,6 +14,8 @@ module bba_im_requant_checker
 
     input notch_sample_t notch_requant_sample_i,
     input gain_t         entry_gain,
+    input agc_cfg_t      entry_agc,
+    input agc_cfg_t      sample_agc,
 
     input logic                          requant_port_valid_o,
     input logic        [OutputWidth-1:0] requant_port_i_o,
@@ -151,6 +153,23 @@ module bba_im_requant_checker
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
       notch_requant_sample_i.valid |-> gap_q >= GapWidth'(SweepCycles - 1))
   else $error("requantizer input %0d cycles after the previous one", gap_q + 1);
+
+  // ===========================================================================
+  // Settings of the sample's bank
+  // ===========================================================================
+  // The lockout keeps the bank of a sample in flight unchanged
+  agc_cfg_t entry_agc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (notch_requant_sample_i.valid) begin
+      entry_agc_q <= entry_agc;
+    end
+  end
+
+  a_settings_held :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      |entered_q[Steps-2:0] |-> sample_agc == entry_agc_q)
+  else $error("AGC settings of the sample's bank changed while it was in flight");
 
   // ===========================================================================
   // Output timing and form
