@@ -63,8 +63,10 @@ module bba_im_blanker_entry
   assign sample_valid = sweep.valid;
   assign slot         = sweep.slot;
 
-  always_ff @(posedge clk_i) begin
-    if (slot == SlotSettings) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else if (slot == SlotSettings) begin
       cfg_q <= control_units_banks_i[sweep.tag.bank].blank;
     end
   end
@@ -150,7 +152,15 @@ module bba_im_blanker_entry
   always_ff @(posedge clk_i) begin
     if (slot == SlotDelta) begin
       quotient_q <= {product_top, sum_high_q[PieceWidth-QuotientLowBit-1:0]};
-      delta_q <= {delta_high, delta_low};
+      delta_q    <= {delta_high, delta_low};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_at_limit_q   <= 1'b0;
+      suspend_served_q <= 1'b0;
+    end else if (slot == SlotDelta) begin
       run_at_limit_q   <= (RunWidth + 1)'(run_count_q) + 1'b1 >=
           ((RunWidth + 1)'(1) << cfg_q.run_limit);
       suspend_served_q <= suspend_count_q >= (SuspendWidth'(4) << cfg_q.floor_shift);
@@ -172,10 +182,17 @@ module bba_im_blanker_entry
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exceeded_q <= 1'b0;
+    end else if (slot == SlotCompare) begin
+      exceeded_q <= exceeded;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (slot == SlotCompare) begin
-      exceeded_q <= exceeded;
-      step_q     <= FloorWidth'($signed(delta_q) >>> cfg_q.floor_shift);
+      step_q <= FloorWidth'($signed(delta_q) >>> cfg_q.floor_shift);
     end
   end
 
@@ -214,9 +231,13 @@ module bba_im_blanker_entry
 
   assign run_limit_hit = decision.blank && run_at_limit_q;
 
-  always_ff @(posedge clk_i) begin
-    if (decide) begin
-      decision_q <= decision;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_q <= '0;
+    end else begin
+      if (decide) begin
+        decision_q <= decision;
+      end
     end
   end
 

@@ -111,18 +111,23 @@ module bba_im_delay_line
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exit_valid_q <= 1'b0;
+      exit_valid_q            <= 1'b0;
+      exit_blank_q            <= 1'b0;
+      exit_suspended_q        <= 1'b0;
+      exit_suspension_start_q <= 1'b0;
     end else begin
       exit_valid_q <= shift && flags_q[LastEntry].valid;
+      if (shift) begin
+        exit_blank_q            <= flags_q[LastEntry].blank;
+        exit_suspended_q        <= flags_q[LastEntry].suspended;
+        exit_suspension_start_q <= flags_q[LastEntry].suspension_start;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (shift) begin
-      exit_blank_q            <= flags_q[LastEntry].blank;
-      exit_suspended_q        <= flags_q[LastEntry].suspended;
-      exit_suspension_start_q <= flags_q[LastEntry].suspension_start;
-      exit_values_q           <= values_q[LastEntry];
+      exit_values_q <= values_q[LastEntry];
     end
   end
 
