@@ -26,6 +26,8 @@ module bba_im_blanker_checker
 );
 
   localparam int unsigned ExitCycles = NotchEntryCycle;
+  localparam logic [SlotWidth-1:0] SlotLast = SlotWidth'(SweepCycles - 1);
+  localparam int unsigned LineIndexWidth = $clog2(2 * DelaySweeps);
   localparam logic [FloorWidth-1:0] FloorLimit = FloorWidth'(1) <<
       (2 * InputWidth - 1 + FloorFracWidth);
 
@@ -55,7 +57,7 @@ module bba_im_blanker_checker
 
   // The thresholds are checked against the model, not here
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.absolute, cfg.post, cfg.factor, cfg.level};
+  assign unused_cfg = ^{cfg.absolute, cfg.factor, cfg.level};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,9 +140,11 @@ module bba_im_blanker_checker
   logic        last_suspended_q;
   int unsigned run_limit;
   int unsigned suspension_floor;
+  logic        run_ends;
 
   assign run_limit        = 1 << cfg.run_limit;
   assign suspension_floor = 4 << cfg.floor_shift;
+  assign run_ends         = entry_line_write && entry_line_sample.blank && run_q + 1 >= run_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,14 +153,10 @@ module bba_im_blanker_checker
       expect_start_q   <= 1'b0;
       last_suspended_q <= 1'b0;
     end else if (entry_line_write) begin
-      expect_start_q   <= 1'b0;
+      expect_start_q   <= run_ends;
       last_suspended_q <= entry_line_sample.suspended;
-      if (entry_line_sample.blank) begin
+      if (entry_line_sample.blank && !run_ends) begin
         run_q <= run_q + 1;
-        if (run_q + 1 >= run_limit) begin
-          run_q          <= 0;
-          expect_start_q <= 1'b1;
-        end
       end else begin
         run_q <= 0;
       end
@@ -223,6 +223,111 @@ module bba_im_blanker_checker
   c_pre_marks :
   cover property (@(posedge clk_i) disable iff (!checker_rst_n)
       entry_line_mark && entry_line_pre != '0);
+
+  // ===========================================================================
+  // Pre- and post-blanking windows
+  // ===========================================================================
+  // Reference line by sweep index, empty sweeps included. A sample enters
+  // with its entry flags, and an exceeding sample of sweep s blanks the
+  // entries of sweeps s - PRE to s - 1 that hold a sample not suspended.
+  typedef struct packed {
+    logic valid;
+    logic blank;
+    logic suspended;
+    logic suspension_start;
+  } line_flags_t;
+
+  longint unsigned                      sweep_index_q;
+  line_flags_t                          line_q          [2*DelaySweeps];
+  logic            [LineIndexWidth-1:0] entry_index;
+  logic            [LineIndexWidth-1:0] exit_index;
+  line_flags_t                          exit_expected;
+  logic                                 post_open_ref_q;
+  longint unsigned                      post_end_q;
+  logic                                 in_post_window;
+  logic                                 blank_expected;
+
+  assign entry_index = LineIndexWidth'(sweep_index_q);
+  assign exit_index = LineIndexWidth'(sweep_index_q - DelaySweeps);
+  assign exit_expected = line_q[exit_index];
+  assign in_post_window = post_open_ref_q && sweep_index_q <= post_end_q;
+  assign blank_expected = !entry_line_sample.suspended && cfg.enable &&
+      (entry_line_mark || in_post_window);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_index_q   <= 0;
+      post_open_ref_q <= 1'b0;
+      post_end_q      <= 0;
+      for (int unsigned k = 0; k < 2 * DelaySweeps; k++) begin
+        line_q[k] <= '0;
+      end
+    end else begin
+      if (sweep.slot == SlotLast) begin
+        sweep_index_q            <= sweep_index_q + 1;
+        line_q[entry_index+1'b1] <= '0;
+      end
+      if (entry_line_write) begin
+        line_q[entry_index] <= '{
+            valid: 1'b1,
+            blank: entry_line_sample.blank,
+            suspended: entry_line_sample.suspended,
+            suspension_start: entry_line_sample.suspension_start
+        };
+      end
+      if (entry_line_mark) begin
+        for (int unsigned back = 1; back <= 32'(entry_line_pre); back++) begin
+          if (line_q[entry_index-LineIndexWidth'(back)].valid &&
+              !line_q[entry_index-LineIndexWidth'(back)].suspended) begin
+            line_q[entry_index-LineIndexWidth'(back)].blank <= 1'b1;
+          end
+        end
+      end
+      if (run_ends) begin
+        post_open_ref_q <= 1'b0;
+      end else if (entry_line_mark) begin
+        post_open_ref_q <= 1'b1;
+        post_end_q      <= sweep_index_q + 64'(cfg.post);
+      end
+    end
+  end
+
+  a_entry_blank :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      entry_line_write |-> entry_line_sample.blank == blank_expected)
+  else
+    $error(
+        "entry blank %0b, expected %0b (mark %0b, post window %0b)",
+        entry_line_sample.blank,
+        blank_expected,
+        entry_line_mark,
+        in_post_window
+    );
+
+  a_exit_flags :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      exiting.valid |-> exit_expected.valid && exiting.blank == exit_expected.blank &&
+      exiting.suspended == exit_expected.suspended &&
+      exiting.suspension_start == exit_expected.suspension_start)
+  else
+    $error(
+        "exit blank %0b suspended %0b start %0b, expected %0b %0b %0b",
+        exiting.blank,
+        exiting.suspended,
+        exiting.suspension_start,
+        exit_expected.blank,
+        exit_expected.suspended,
+        exit_expected.suspension_start
+    );
+
+  c_mark_oldest :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      entry_line_mark && entry_line_pre == '1 &&
+      line_q[entry_index-LineIndexWidth'(DelaySweeps-1)].valid);
+
+  c_mark_over_empty :
+  cover property (@(posedge clk_i) disable iff (!checker_rst_n)
+      entry_line_mark && entry_line_pre != '0 && !line_q[entry_index-1'b1].valid);
 
   // ===========================================================================
   // Floor width
