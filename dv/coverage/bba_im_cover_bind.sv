@@ -17,7 +17,7 @@ bind bba_im_top bba_im_cover u_cover (
     .commit_restart(control_ingress_restart),
     .pready_o(pready_o),
     .pslverr_o(pslverr_o),
-    .apb_decode(u_control.decode_q),
+    .apb_decode(u_control.decode),
     .staging_refused(u_control.staging_refused),
     .irq_set(u_control.u_status.irq_set),
     .irq_clear(u_control.u_status.irq_clear),

@@ -15,7 +15,7 @@ module bba_im_control
     input  logic [ApbAddrWidth-1:0] paddr_i,
     input  logic [ApbDataWidth-1:0] pwdata_i,
     input  logic [   StrbWidth-1:0] pstrb_i,
-    input  logic [             2:0] pprot_i,
+    input  logic [ApbProtWidth-1:0] pprot_i,
     output logic [ApbDataWidth-1:0] prdata_o,
     output logic                    pready_o,
     output logic                    pslverr_o,
@@ -61,28 +61,18 @@ module bba_im_control
   // ===========================================================================
   // Transfer decode
   // ===========================================================================
-  // The address is decoded in the setup cycle and held for the access cycle,
-  // which the protocol keeps on the same transfer. A transfer that waits in
-  // reset is decoded again in every waiting cycle, so its checks see the
-  // registers that the reset left. The flop has no reset on purpose: a
-  // transfer whose access cycle is R0 is decoded inside the reset, and that
-  // decode must still hold.
-  apb_decode_t                    setup_decode;
-  apb_decode_t                    decode_q;
+  // The address is decoded in the cycle that uses it. The protocol holds it
+  // from the setup cycle to the access cycle, so a transfer whose setup cycle
+  // lies in the reset and whose access cycle is R0 needs no held decode.
+  apb_decode_t                    decode;
   logic                           apb_capture;
   logic                           apb_access;
   logic        [ApbDataWidth-1:0] apb_mask;
 
-  assign setup_decode = decode_address(paddr_i);
-  assign apb_access   = rst_ni && psel_i && penable_i;
-  assign apb_capture  = psel_i && !apb_access;
-  assign apb_mask     = strobe_mask(pstrb_i);
-
-  always_ff @(posedge clk_i) begin
-    if (apb_capture) begin
-      decode_q <= setup_decode;
-    end
-  end
+  assign decode      = decode_address(paddr_i);
+  assign apb_access  = rst_ni && psel_i && penable_i;
+  assign apb_capture = psel_i && !apb_access;
+  assign apb_mask    = strobe_mask(pstrb_i);
 
   // ===========================================================================
   // Refusals and response
@@ -96,10 +86,10 @@ module bba_im_control
 
   // A write with no strobe set leaves every register as it is, so it cannot
   // be refused for the register it addresses
-  assign commit_write = apb_access && pwrite_i && decode_q.mapped && decode_q.word == WordCommit
+  assign commit_write = apb_access && pwrite_i && decode.mapped && decode.word == WordCommit
                         && pstrb_i[CommitGo / 8] && pwdata_i[CommitGo];
-  assign write_refused = (decode_q.read_only && |pstrb_i) || staging_refused || banks_refused;
-  assign apb_error = !decode_q.mapped || (pwrite_i && write_refused);
+  assign write_refused = (decode.read_only && |pstrb_i) || staging_refused || banks_refused;
+  assign apb_error = !decode.mapped || (pwrite_i && write_refused);
   assign reg_write = apb_access && pwrite_i && !apb_error;
 
   assign read_data = staging_read | status_read | live_read;
@@ -125,7 +115,7 @@ module bba_im_control
   assign snapshot = monitor_control_snapshot_i;
 
   always_comb begin
-    case (decode_q.word)
+    case (decode.word)
       WordId: begin
         live_read                  = '0;
         live_read[IdVersionLsb+:8] = Version;
@@ -153,21 +143,21 @@ module bba_im_control
     endcase
 
     for (int unsigned stage = 0; stage < StageCount; stage++) begin
-      if (decode_q.word == mon_stage_word_of(stage, MonStageZeroI)) begin
+      if (decode.word == mon_stage_word_of(stage, MonStageZeroI)) begin
         live_read = zero_word(snapshot.stage[stage].zero_i);
       end
-      if (decode_q.word == mon_stage_word_of(stage, MonStageZeroQ)) begin
+      if (decode.word == mon_stage_word_of(stage, MonStageZeroQ)) begin
         live_read = zero_word(snapshot.stage[stage].zero_q);
       end
-      if (decode_q.word == mon_stage_word_of(stage, MonStageState)) begin
+      if (decode.word == mon_stage_word_of(stage, MonStageState)) begin
         live_read                             = '0;
         live_read[MonStageModeLsb+:ModeWidth] = snapshot.stage[stage].mode;
         live_read[MonStageEngaged]            = snapshot.stage[stage].engaged;
       end
-      if (decode_q.word == mon_stage_word_of(stage, MonStageAvgX)) begin
+      if (decode.word == mon_stage_word_of(stage, MonStageAvgX)) begin
         live_read = snapshot.stage[stage].avg_x;
       end
-      if (decode_q.word == mon_stage_word_of(stage, MonStageAvgY)) begin
+      if (decode.word == mon_stage_word_of(stage, MonStageAvgY)) begin
         live_read = snapshot.stage[stage].avg_y;
       end
     end
@@ -180,8 +170,7 @@ module bba_im_control
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .apb_capture_i         (apb_capture),
-      .apb_setup_word_i      (setup_decode.word),
-      .apb_word_i            (decode_q.word),
+      .apb_word_i            (decode.word),
       .apb_write_i           (reg_write),
       .apb_wdata_i           (pwdata_i),
       .apb_mask_i            (apb_mask),
@@ -215,7 +204,7 @@ module bba_im_control
   bba_im_control_status u_status (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .apb_word_i             (decode_q.word),
+      .apb_word_i             (decode.word),
       .apb_write_i            (reg_write),
       .apb_wdata_i            (pwdata_i),
       .apb_mask_i             (apb_mask),

@@ -10,7 +10,6 @@ module bba_im_control_staging
     input logic rst_ni,
 
     input logic                     apb_capture_i,
-    input word_t                    apb_setup_word_i,
     input word_t                    apb_word_i,
     input logic                     apb_write_i,
     input logic  [ApbDataWidth-1:0] apb_wdata_i,
@@ -87,18 +86,26 @@ module bba_im_control_staging
   endfunction
 
   // ===========================================================================
-  // Range checks, taken in the setup cycle
+  // Range checks on the value merged in the setup cycle
   // ===========================================================================
-  // The APB setup cycle carries the pwdata of the access cycle, and the
-  // staging registers cannot change in between, so the merged value is
-  // checked one cycle early and only the result is held.
-  logic [ApbDataWidth-1:0] setup_merged;
+  // The setup cycle carries the address and pwdata of the access cycle, and
+  // the staging registers change only in access cycles, so the merged value
+  // is taken one cycle early and only the field checks sit in front of
+  // PSLVERR. The word is data and is loaded in every setup cycle, those in
+  // the reset included, so it has no reset.
+  logic [ApbDataWidth-1:0] merged;
+  logic [ApbDataWidth-1:0] setup_merged_q;
   logic                    setup_in_range;
-  logic                    range_error_q;
 
-  assign setup_merged = merge_word(
-      staging_word(staging_q, restart_q, apb_setup_word_i), apb_wdata_i, apb_mask_i
+  assign merged = merge_word(
+      staging_word(staging_q, restart_q, apb_word_i), apb_wdata_i, apb_mask_i
   );
+
+  always_ff @(posedge clk_i) begin
+    if (apb_capture_i) begin
+      setup_merged_q <= merged;
+    end
+  end
 
   // Field checks, each read at the field's place in its own register
   logic floor_shift_ok;
@@ -115,56 +122,50 @@ module bba_im_control_staging
   logic ratios_ok;
 
   assign floor_shift_ok = field_in_range(
-      setup_merged[BlankFloorShiftLsb+:ShiftFieldWidth], FloorShiftMin, FloorShiftMax
+      setup_merged_q[BlankFloorShiftLsb+:ShiftFieldWidth], FloorShiftMin, FloorShiftMax
   );
   assign run_limit_ok = field_in_range(
-      setup_merged[BlankRunLimitLsb+:ShiftFieldWidth], RunLimitMin, RunLimitMax
+      setup_merged_q[BlankRunLimitLsb+:ShiftFieldWidth], RunLimitMin, RunLimitMax
   );
-  assign factor_ok = setup_merged[FactorWidth-1:0] >= FactorMin;
+  assign factor_ok = setup_merged_q[FactorWidth-1:0] >= FactorMin;
   assign agc_window_ok = field_in_range(
-      setup_merged[AgcWindowLsb+:ShiftFieldWidth], AgcWindowMin, AgcWindowMax
+      setup_merged_q[AgcWindowLsb+:ShiftFieldWidth], AgcWindowMin, AgcWindowMax
   );
   assign agc_step_ok = field_in_range(
-      ShiftFieldWidth'(setup_merged[AgcStepLsb+:AgcStepWidth]), AgcStepMin, AgcStepMax
+      ShiftFieldWidth'(setup_merged_q[AgcStepLsb+:AgcStepWidth]), AgcStepMin, AgcStepMax
   );
-  assign agc_level_ok = setup_merged[AgcLevelLsb+:LevelWidth] >= LevelWidth'(AgcLevelMin);
+  assign agc_level_ok = setup_merged_q[AgcLevelLsb+:LevelWidth] >= LevelWidth'(AgcLevelMin);
   assign mon_window_ok = field_in_range(
-      setup_merged[MonWindowFieldWidth-1:0], MonWindowMin, MonWindowMax
+      setup_merged_q[MonWindowFieldWidth-1:0], MonWindowMin, MonWindowMax
   );
-  assign mode_ok = setup_merged[NotchModeLsb+:ModeWidth] != ModeUnused;
+  assign mode_ok = setup_merged_q[NotchModeLsb+:ModeWidth] != ModeUnused;
   assign width_ok = field_in_range(
-      ShiftFieldWidth'(setup_merged[NotchWidthLsb+:WidthFieldWidth]), NotchWidthMin, NotchWidthMax
+      ShiftFieldWidth'(setup_merged_q[NotchWidthLsb+:WidthFieldWidth]), NotchWidthMin, NotchWidthMax
   );
-  assign step_ok = setup_merged[NotchStepLsb+:StepFieldWidth] >= StepFieldWidth'(NotchStepMin);
+  assign step_ok = setup_merged_q[NotchStepLsb+:StepFieldWidth] >= StepFieldWidth'(NotchStepMin);
   assign average_ok = field_in_range(
-      setup_merged[NotchAverageLsb+:ShiftFieldWidth], AverageMin, AverageMax
+      setup_merged_q[NotchAverageLsb+:ShiftFieldWidth], AverageMin, AverageMax
   );
-  assign ratios_ok = setup_merged[NotchEngageLsb+:RatioWidth] >= RatioMin
-                     && setup_merged[NotchReleaseLsb+:RatioWidth] >= RatioMin;
+  assign ratios_ok = setup_merged_q[NotchEngageLsb+:RatioWidth] >= RatioMin
+                     && setup_merged_q[NotchReleaseLsb+:RatioWidth] >= RatioMin;
 
   always_comb begin
-    case (apb_setup_word_i)
+    case (apb_word_i)
       WordBlankCtrl: setup_in_range = floor_shift_ok && run_limit_ok;
       WordBlankThreshold: setup_in_range = factor_ok;
       WordAgcCtrl: setup_in_range = agc_window_ok && agc_step_ok && agc_level_ok;
-      WordGain, WordGainMin, WordGainMax: setup_in_range = gain_in_range(setup_merged);
+      WordGain, WordGainMin, WordGainMax: setup_in_range = gain_in_range(setup_merged_q);
       WordMonCtrl: setup_in_range = mon_window_ok;
       default: setup_in_range = 1'b1;
     endcase
 
     for (int unsigned stage = 0; stage < StageCount; stage++) begin
-      if (apb_setup_word_i == notch_word_of(stage, NotchCtrl)) begin
+      if (apb_word_i == notch_word_of(stage, NotchCtrl)) begin
         setup_in_range = mode_ok && width_ok && step_ok && average_ok;
       end
-      if (apb_setup_word_i == notch_word_of(stage, NotchRatio)) begin
+      if (apb_word_i == notch_word_of(stage, NotchRatio)) begin
         setup_in_range = ratios_ok;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (apb_capture_i) begin
-      range_error_q <= !setup_in_range;
     end
   end
 
@@ -174,26 +175,25 @@ module bba_im_control_staging
   // |z0|^2 of a 16-bit seed is split into 8-bit products in the setup cycle:
   // with each part v = 2^8 h + l, v^2 = 2^16 h^2 + 2^9 h l + l^2. The access
   // cycle adds the six products and compares, so no 16 x 16 square sits in
-  // front of PSLVERR.
+  // front of PSLVERR. The products are data, loaded like the merged word.
   localparam int unsigned HalfWidth = SeedWidth / 2;
   localparam int unsigned HalfSquareWidth = 2 * HalfWidth;
   localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
   localparam int unsigned SumWidth = SeedSquareWidth + 2;
 
-  logic                                         setup_zero_word;
+  logic                                         zero_word;
   logic [ApbDataWidth-1:0]                      setup_zero_merged;
   logic [             1:0][      SeedWidth-1:0] setup_parts;
-  logic                                         zero_word_q;
   logic [             1:0][HalfSquareWidth-1:0] high_square_q;
   logic [             1:0][     CrossWidth-1:0] cross_q;
   logic [             1:0][HalfSquareWidth-1:0] low_square_q;
 
   always_comb begin
-    setup_zero_word   = 1'b0;
+    zero_word         = 1'b0;
     setup_zero_merged = '0;
     for (int unsigned stage = 0; stage < StageCount; stage++) begin
-      if (apb_setup_word_i == notch_word_of(stage, NotchZero)) begin
-        setup_zero_word = 1'b1;
+      if (apb_word_i == notch_word_of(stage, NotchZero)) begin
+        zero_word = 1'b1;
         setup_zero_merged = merge_word({staging_q.notch[stage].zero_q,
                                         staging_q.notch[stage].zero_i}, apb_wdata_i, apb_mask_i);
       end
@@ -202,12 +202,6 @@ module bba_im_control_staging
 
   assign setup_parts[0] = setup_zero_merged[NotchRealLsb+:SeedWidth];
   assign setup_parts[1] = setup_zero_merged[NotchImagLsb+:SeedWidth];
-
-  always_ff @(posedge clk_i) begin
-    if (apb_capture_i) begin
-      zero_word_q <= setup_zero_word;
-    end
-  end
 
   for (genvar part = 0; part < 2; part++) begin : g_part
     logic signed [HalfWidth-1:0] high;
@@ -235,19 +229,13 @@ module bba_im_control_staging
   assign low_sum = $signed(SumWidth'(low_square_q[0]) + SumWidth'(low_square_q[1]));
   assign zero_square = (high_sum <<< (2 * HalfWidth)) + (cross_sum <<< (HalfWidth + 1)) + low_sum;
 
-  assign staging_refused_o = range_error_q || (zero_word_q && zero_square > $signed(
+  assign staging_refused_o = !setup_in_range || (zero_word && zero_square > $signed(
       SumWidth'(SeedSquareMax)
   ));
 
   // ===========================================================================
   // Staging writes
   // ===========================================================================
-  logic [ApbDataWidth-1:0] merged;
-
-  assign merged = merge_word(
-      staging_word(staging_q, restart_q, apb_word_i), apb_wdata_i, apb_mask_i
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staging_q <= BankReset;
