@@ -18,6 +18,7 @@ bind bba_im_ingress bba_im_ingress_checker u_ingress_checker (
     .fifo_empty               (fifo_empty),
     .fifo_count               (fifo_count),
     .sweep_load               (sweep_load),
+    .lost_count_q             (lost_count_q),
     .ingress_blanker_sweep_o  (ingress_blanker_sweep_o),
     .ingress_control_count_o  (ingress_control_count_o),
     .ingress_control_lost_o   (ingress_control_lost_o)

@@ -25,6 +25,7 @@ module bba_im_ingress_checker
     input logic                      fifo_empty,
     input logic [FifoCountWidth-1:0] fifo_count,
     input logic                      sweep_load,
+    input logic [     LostWidth-1:0] lost_count_q,
 
     input sweep_t                        ingress_blanker_sweep_o,
     input logic   [SampleCountWidth-1:0] ingress_control_count_o,
@@ -155,8 +156,13 @@ module bba_im_ingress_checker
   else $error("lost sample written into the FIFO");
 
   a_lost_count_bound :
-  assert property (@(posedge clk_i) disable iff (!checker_rst_n) lost_q <= LostMax)
-  else $error("%0d samples lost between two kept samples", lost_q);
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) 32'(lost_count_q) <= LostMax)
+  else $error("lost count %0d, more than %0d since the last kept sample", lost_count_q, LostMax);
+
+  a_tag_lost_bound :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      sweep.valid |-> 32'(sweep.tag.lost) <= LostMax)
+  else $error("sample carries %0d lost samples, more than %0d", sweep.tag.lost, LostMax);
 
   c_lost_at_sweep_load :
   cover property (@(posedge clk_i) disable iff (!checker_rst_n) sweep_load && arriving_lost);
