@@ -68,6 +68,7 @@ lint-trk:
 
 lint-im:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_im.vlt -f $(IM_SIM_F) --top-module bba_im_top
+	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_im.vlt -f $(IM_RTL_F) --top-module bba_im_top
 	slang --quiet --top bba_im_top -f $(IM_SIM_F) -Wextra
 
 # -----------------------------------------------------------------------------
