@@ -8,7 +8,9 @@ interface bba_gl_reset_bench #(
     parameter int HalfPeriod      = 1273,
     parameter int ResetCycles     = 8,
     parameter int ReportLimit     = 20,
+    parameter bit ResultStream    = 1'b1,
     parameter int SampleWidth     = 4,
+    parameter int OutputWidth     = 4,
     parameter int ApbAddrWidth    = 12,
     parameter int ApbDataWidth    = 32,
     parameter int ApbStrbWidth    = 4,
@@ -22,18 +24,23 @@ interface bba_gl_reset_bench #(
   localparam int QuarterPeriod = HalfPeriod / 2;
   localparam int SyncStages = 2;
 
-  // Control outputs, by bit of control_outputs
+  // Control outputs, by bit of control_outputs. A block without a result
+  // stream has a sample output instead, whose valid takes the stream's bit and
+  // which has no TLAST.
   localparam int Outputs = 5;
   localparam int PreadyBit = 0;
   localparam int PslverrBit = 1;
-  localparam int TvalidBit = 2;
+  localparam int ValidBit = 2;
   localparam int TlastBit = 3;
   localparam int IrqBit = 4;
 
+  localparam logic [Outputs-1:0] Present = ResultStream ? 5'b11111 : 5'b10111;
+
   // Outputs that must be low in reset, and while idle with no work started and
-  // no interrupt enabled
-  localparam logic [Outputs-1:0] ResetLow = 5'b11111;
-  localparam logic [Outputs-1:0] IdleLow = 5'b11100;
+  // no interrupt enabled. The valid of a sample output follows the samples
+  // played, which the block's own testbench checks.
+  localparam logic [Outputs-1:0] ResetLow = Present;
+  localparam logic [Outputs-1:0] IdleLow = ResultStream ? 5'b11100 : 5'b10000;
 
   // ===========================================================================
   // Port signals of the design under test
@@ -57,21 +64,24 @@ interface bba_gl_reset_bench #(
   logic                    m_axis_tready_i;
   logic [   BeatWidth-1:0] m_axis_tdata_o;
   logic                    m_axis_tlast_o;
+  logic                    sample_valid_o;
+  logic [ OutputWidth-1:0] sample_i_o;
+  logic [ OutputWidth-1:0] sample_q_o;
   logic                    irq_o;
 
   logic [     Outputs-1:0] control_outputs;
 
   assign control_outputs[PreadyBit]  = pready_o;
   assign control_outputs[PslverrBit] = pslverr_o;
-  assign control_outputs[TvalidBit]  = m_axis_tvalid_o;
-  assign control_outputs[TlastBit]   = m_axis_tlast_o;
+  assign control_outputs[ValidBit]   = ResultStream ? m_axis_tvalid_o : sample_valid_o;
+  assign control_outputs[TlastBit]   = ResultStream ? m_axis_tlast_o : 1'b0;
   assign control_outputs[IrqBit]     = irq_o;
 
   function automatic string output_name(int index);
     case (index)
       PreadyBit:  return "pready_o";
       PslverrBit: return "pslverr_o";
-      TvalidBit:  return "m_axis_tvalid_o";
+      ValidBit:   return ResultStream ? "m_axis_tvalid_o" : "sample_valid_o";
       TlastBit:   return "m_axis_tlast_o";
       default:    return "irq_o";
     endcase
@@ -128,6 +138,7 @@ interface bba_gl_reset_bench #(
     in_reset = released_edges < SyncStages;
     low      = in_reset ? ResetLow : IdleLow;
     for (int index = 0; index < Outputs; index++) begin
+      if (!Present[index]) continue;
       if ($isunknown(control_outputs[index])) fail(index, $sformatf("%b", control_outputs[index]));
       else if (low[index] && control_outputs[index]) fail(index, "high");
     end
@@ -148,6 +159,12 @@ interface bba_gl_reset_bench #(
       check_outputs();
     end
   end
+
+  // Failure of a check the block's own testbench makes
+  task automatic fail_check(string what);
+    errors++;
+    if (errors <= ReportLimit) $error("cycle %0d: %s", cycle, what);
+  endtask
 
   // Failed outputs by name, ahead of the FAIL line
   task automatic report_failures(string label);
