@@ -22,10 +22,16 @@ LAYOUT_VARIANT    := base
 LAYOUT_TRK_CONFIG := $(CURDIR)/pnr/trk_config.mk
 LAYOUT_TRK_DESIGN := bba_trk_top
 
-# Front end, with its own settings and SDC
+# Front end, with its own settings and SDC. Its netlist keeps the units as
+# modules, and the hook that follows the linking of the netlist has the router
+# keep their ports as they are, with buffers, clock and reset trees on one side
+# of each port, so that the routed units can still be proved one by one.
 LAYOUT_IM_CONFIG  := $(CURDIR)/pnr/im_config.mk
 LAYOUT_IM_SDC     := syn/bba_im_top.sdc
 LAYOUT_IM_DESIGN  := bba_im_top
+LAYOUT_IM_HOOK    := $(CURDIR)/tools/pnr_modules.tcl
+LAYOUT_IM_OPTIONS := POST_SYNTH_TCL=$(LAYOUT_IM_HOOK)
+LAYOUT_IM_NETLIST  = $(LAYOUT_DIR)/im/results/$(LAYOUT_PLATFORM)/$(LAYOUT_IM_DESIGN)/$(LAYOUT_VARIANT)/6_final.v
 
 # Results of one build, as the flow lays them out under its WORK_HOME:
 # $(1) build, $(2) design
@@ -33,7 +39,8 @@ layout_work       =  $(abspath $(LAYOUT_DIR))/$(1)
 layout_results    =  $(call layout_work,$(1))/results/$(LAYOUT_PLATFORM)/$(or $(2),$(LAYOUT_DESIGN))/$(LAYOUT_VARIANT)
 
 # =============================================================================
-# One layout: $(1) build, $(2) settings, $(3) design, $(4) netlist, $(5) SDC
+# One layout: $(1) build, $(2) settings, $(3) design, $(4) netlist, $(5) SDC,
+# $(6) router settings
 # =============================================================================
 # The netlist and SDC go in as the flow's synthesis results, and -o keeps the
 # flow from making them again with its own synthesis. Without $(5) the
@@ -50,7 +57,7 @@ define layout_flow
 	env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile finish \
 	  DESIGN_CONFIG=$(2) WORK_HOME=$(call layout_work,$(1)) FLOW_VARIANT=$(LAYOUT_VARIANT) \
-	  SYNTH_NETLIST_FILES=$(abspath $(4)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(LAYOUT_CORES) \
+	  SYNTH_NETLIST_FILES=$(abspath $(4)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(LAYOUT_CORES) $(6) \
 	  -o $(call layout_results,$(1),$(3))/1_2_yosys.v -o $(call layout_results,$(1),$(3))/1_2_yosys.sdc \
 	  > $(call layout_work,$(1))/flow.log 2>&1; \
 	status=$$?; echo "pnr-$(1): $$(( $$(date +%s) - start )) s, exit $$status"; \
@@ -74,4 +81,11 @@ pnr-trk: $(SYNTH_DIR)/trk/netlist.v
 	$(call layout_flow,trk,$(LAYOUT_TRK_CONFIG),$(LAYOUT_TRK_DESIGN),$<)
 
 pnr-im: $(SYNTH_DIR)/im/netlist.v
-	$(call layout_flow,im,$(LAYOUT_IM_CONFIG),$(LAYOUT_IM_DESIGN),$<,$(LAYOUT_IM_SDC))
+	$(call layout_flow,im,$(LAYOUT_IM_CONFIG),$(LAYOUT_IM_DESIGN),$<,$(LAYOUT_IM_SDC),$(LAYOUT_IM_OPTIONS))
+
+# A routed netlist older than its netlist, settings or hooks is laid out anew,
+# for the equivalence target that reads it. A layout that misses its limits
+# leaves no routed netlist behind.
+$(LAYOUT_IM_NETLIST): $(SYNTH_DIR)/im/netlist.v $(LAYOUT_IM_CONFIG) $(LAYOUT_IM_SDC) $(LAYOUT_IM_HOOK) \
+  $(wildcard pnr/reset_tree.tcl pnr/final_reports.tcl)
+	$(MAKE) --no-print-directory pnr-im || { rm -f $@; exit 1; }

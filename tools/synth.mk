@@ -46,13 +46,18 @@ SYNTH_TRK_UNITS     ?= u_ingress u_code_store u_channel u_correlator u_loop u_re
 SYNTH_TRK_MACROS    := fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_TRK_MACRO_USE ?= 16
 
-# Interference-mitigation front end, with the same two runs as the tracking
-# bank. No array of the block reaches a macro, so the macros that the script
-# loads by default must stay unused.
+# Interference-mitigation front end. Its units stay modules with the ports of
+# the RTL and no logic across their borders, so that the equivalence proofs
+# can take them one by one. This run costs some 0.5% in cells against a flat
+# one, and the layout takes its netlist as it is. No array of the block
+# reaches a macro, so the macros that the script loads by default must stay
+# unused.
 SYNTH_IM_TOP        ?= bba_im_top
 SYNTH_IM_F          ?= rtl/im/bba_im_rtl.f
 SYNTH_IM_SDC        ?= syn/bba_im_top.sdc
 SYNTH_IM_UNITS      ?= u_ingress u_blanker u_notch u_requant u_monitor u_control
+SYNTH_IM_MODULES    ?= bba_im_ingress bba_im_blanker bba_im_notch bba_im_requant bba_im_monitor \
+                       bba_im_control
 SYNTH_IM_MACROS     := fakeram7_256x256 fakeram_256x64
 SYNTH_IM_MACRO_USE  ?= 0
 
@@ -122,6 +127,8 @@ synth-trk:
 	  $(addprefix --macro ,$(SYNTH_TRK_MACROS)) --expect-macros $(SYNTH_TRK_MACRO_USE) \
 	  > $(SYNTH_DIR)/trk/summary.txt; status=$$?; cat $(SYNTH_DIR)/trk/summary.txt; exit $$status
 
+# The summary counts flops by unit in the flat copy of the netlist, and the
+# cells of each unit module are added from the run's own table
 synth-im:
 	@test -d $(SYNTH_PLATFORM)/lib/NLDM || \
 	  { echo "synth: no ASAP7 platform at '$(SYNTH_PLATFORM)' (set FLOW_HOME)"; exit 1; }
@@ -132,29 +139,28 @@ synth-im:
 	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_IM_TOP) -filelist $(SYNTH_IM_F) -sdc $(SYNTH_IM_SDC) \
 	  -out $(SYNTH_DIR)/im -platform $(SYNTH_PLATFORM) \
 	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
-	  -units "$(SYNTH_IM_UNITS)" \
+	  -units "$(SYNTH_IM_UNITS)" -modules "$(SYNTH_IM_MODULES)" \
 	  > $(SYNTH_DIR)/im/synth.log 2>&1; \
 	status=$$?; echo "synth-im: $$(( $$(date +%s) - start )) s, exit $$status"; \
 	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/im/synth.log; exit 1; fi
-	@echo "synth-im: unit run, log in $(SYNTH_DIR)/im/units/synth.log"
-	@mkdir -p $(SYNTH_DIR)/im/units
-	@start=$$(date +%s); \
-	$(GATESYN) $(SYNTH_TCL) -top $(SYNTH_IM_TOP) -filelist $(SYNTH_IM_F) -sdc $(SYNTH_IM_SDC) \
-	  -out $(SYNTH_DIR)/im/units -platform $(SYNTH_PLATFORM) \
-	  -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) \
-	  -units "$(SYNTH_IM_UNITS)" -keep_units 1 \
-	  > $(SYNTH_DIR)/im/units/synth.log 2>&1; \
-	status=$$?; echo "synth-im: unit run $$(( $$(date +%s) - start )) s, exit $$status"; \
-	if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/im/units/synth.log; exit 1; fi
 	@$(PYTHON) syn/synth_report.py --label "$(SYNTH_IM_TOP)" \
 	  --results $(SYNTH_DIR)/im/results.txt --estimate $(SYNTH_DIR)/im/estimate.txt \
 	  --cells $(SYNTH_DIR)/im/cells.txt \
 	  --endpoints $(SYNTH_DIR)/im/endpoints.txt --paths $(SYNTH_DIR)/im/paths.txt \
 	  --unit-paths $(SYNTH_DIR)/im/unit_paths.txt --units $(SYNTH_IM_UNITS) \
-	  --netlist $(SYNTH_DIR)/im/netlist.v \
-	  --unit-netlist $(SYNTH_DIR)/im/units/netlist.v --unit-results $(SYNTH_DIR)/im/units/results.txt \
-	  --merged-flops $(addprefix --macro ,$(SYNTH_IM_MACROS)) --expect-macros $(SYNTH_IM_MACRO_USE) \
-	  > $(SYNTH_DIR)/im/summary.txt; status=$$?; cat $(SYNTH_DIR)/im/summary.txt; exit $$status
+	  --netlist $(SYNTH_DIR)/im/netlist_flat.v \
+	  $(addprefix --macro ,$(SYNTH_IM_MACROS)) --expect-macros $(SYNTH_IM_MACRO_USE) \
+	  > $(SYNTH_DIR)/im/summary.txt; status=$$?; \
+	awk -v modules="$(SYNTH_IM_MODULES) $(SYNTH_IM_TOP)" \
+	  'BEGIN { printf "\n  %-17s %7s\n", "module", "cells"; split(modules, names, " ") } \
+	   /^=== / { module = $$2 } \
+	   $$3 == "cells" && module != "" { cells[module] = $$1; module = "" } \
+	   END { for (i = 1; i in names; i++) { \
+	     if (!(names[i] in cells)) { print "synth-im: no cell count of " names[i] > "/dev/stderr"; exit 1 } \
+	     printf "  %-17s %7d\n", names[i], cells[names[i]] } \
+	     print "  The top row holds the reset synchronizer and the cells outside every unit." }' \
+	  $(SYNTH_DIR)/im/module_cells.txt >> $(SYNTH_DIR)/im/summary.txt || status=1; \
+	cat $(SYNTH_DIR)/im/summary.txt; exit $$status
 
 # A netlist older than the RTL, the SDC or this script is made anew, for the
 # layout and gate-level targets that read it

@@ -6,7 +6,7 @@
 # Arguments
 # =============================================================================
 # Words come in "-name value" pairs, and -param and -macro may repeat
-array set option {-threads 2 -param {} -macro {} -paths 1000 -units {} -effort medium -goal balanced -keep_units 0}
+array set option {-threads 2 -param {} -macro {} -paths 1000 -units {} -effort medium -goal balanced -keep_units 0 -modules {}}
 foreach {name value} $argv {
   if {$name in {-param -macro}} {
     lappend option($name) $value
@@ -90,6 +90,13 @@ if {$option(-keep_units)} {
   set_keep_hierarchy -all -across
 }
 
+# Modules named by -modules keep the ports of the text, and no logic crosses
+# their borders, so that each can be proved alone against its RTL
+set modules $option(-modules)
+if {$modules ne ""} {
+  set_keep_hierarchy -in_place $modules
+}
+
 set_reset_inputs rst_ni
 set_design_rules -same_polarity -no_loops
 set_thread_count $option(-threads)
@@ -110,6 +117,13 @@ if {$option(-keep_units)} {
 }
 report_results > $out/results.txt
 report_cell_usage -flat > $out/cells.txt
+
+# Kept modules: a flat copy that names each cell by its unit, and the cells
+# of each module
+if {$modules ne ""} {
+  write_netlist -flat -paths $out/netlist_flat.v
+  report_cell_usage > $out/module_cells.txt
+}
 report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
 report_estimate -path_count 4 > $out/estimate.txt
@@ -143,11 +157,29 @@ close $unit_file
 foreach unit $units {
   set ends {}
   foreach pin $data_pins {
-    if {[string match "[string map {[ \\[ ] \\]} $unit].*" [get_full_name $pin]]} {
+    set name [get_full_name $pin]
+    set pattern [string map {[ \\[ ] \\]} $unit]
+    if {[string match $pattern.* $name] || [string match $pattern/* $name]} {
       lappend ends $pin
     }
   }
   if {[llength $ends] > 0} {
     report_checks -path_count 1 -to $ends >> $out/unit_paths.txt
+  }
+}
+
+# The summary finds a unit by the dotted prefix of the flat netlist, so the
+# reports of a run with kept modules name the unit instances that way too
+if {$modules ne ""} {
+  foreach report {endpoints.txt paths.txt unit_paths.txt estimate.txt} {
+    set channel [open $out/$report r]
+    set text [read $channel]
+    close $channel
+    foreach unit $units {
+      regsub -all -line "(^|\[ \t(\])$unit/" $text "\\1$unit." text
+    }
+    set channel [open $out/$report w]
+    puts -nonewline $channel $text
+    close $channel
   }
 }
