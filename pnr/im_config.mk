@@ -17,6 +17,10 @@ export SYNTH_NETLIST_FILES
 CONFIG_DIR                  := $(abspath $(dir $(DESIGN_CONFIG)))
 export SDC_FILE              = $(abspath $(CONFIG_DIR)/../syn/bba_im_top.sdc)
 
+# The netlist keeps the six units as modules, and the layout keeps them too,
+# so that the routed netlist can be proved equal to the RTL unit by unit.
+export OPENROAD_HIERARCHICAL = 1
+
 # =============================================================================
 # Corners
 # =============================================================================
