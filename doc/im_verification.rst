@@ -140,6 +140,11 @@ mutants      four stages in AUTO on all-zero input past the warm count,       L-
              full-scale tone at -1.2 MHz, and AGC windows ending with the
              level count on target, at the reset gain and at a reloaded gain
              above GAIN_MAX
+extremes     blanking at f = 16 and a run limit of 2^16 on a tone with a       IM-4
+             pulse at full scale, the monitor sums at full-scale input with
+             the output saturated, the notch averages with a full-scale tone
+             raised by three stages and held by a fourth at b = 8, and the
+             AGC stepping up to its highest gain
 ============ ================================================================ ==========
 
 The mutants module holds the cases added for rows of the front end mutant
@@ -189,6 +194,17 @@ mutants      no engagement, engaged bit or CHANGE interrupt on equal averages,
              candidate saturated in a replay of the model's stage, the gain
              unchanged at every window end on target, and GAIN_MAX,
              STATUS.AGC_LIMIT and IRQ_STATUS.AGC_LIMIT applied after a reload
+extremes     the run at entry, the suspension from the sample after the
+             2^l-th and its end on the first sample that does not exceed
+             after 4 x 2^f, MON_BLANKED, MON_PULSES and MON_SUSPENSIONS of
+             every window against the blank flags, STATUS.SUSPENDED,
+             IRQ_STATUS.SUSPENSION and irq_o rising at O + 1 of the
+             suspension's first sample, and at the heavy size stage 0 at
+             t = 16 engaging when its warm count reaches 4 x 2^16. Input power
+             and clip sums of every window from the input parts, and with
+             the stages OFF the requantizer and output sums as well. The
+             gain reaching M = 0xFFFF, G = 0 by the step rule, with no limit
+             flag, sticky bit or interrupt
 ============ ================================================================
 
 Sizes and results
@@ -225,6 +241,11 @@ mutants      3     9 s      term beyond 27 bits 96 times up and 61 times down,
                             z candidate saturated on 276 samples, no
                             engagement on zero input, gain held over 16
                             windows on target
+extremes     4     61 s     a run of 5,032 samples at entry under l = 16 with
+                            no suspension, a suspension under f = 16 held for
+                            6,345 samples until f changed, MON_IN_POWER
+                            0x2_0000_0000 at full scale, Aa of the last stage
+                            5.2 x 10^11, highest gain from sample 3,199
 ============ ===== ======== ==================================================
 
 The heavy sizes were run on the model alone, with the same checks, and give
@@ -418,6 +439,63 @@ agc      4,096 + 20,480   87 s, settled      32,768 + 327,680 21 min, settled
                                                               rise, met
 ======== ================ ================== ================ ===================
 
+Extremes
+========
+
+The extremes module runs in ``make test-im`` at its CI size and in
+``make test-heavy-im`` (or ``make test-heavy-im-extremes``) at its heavy
+size. Its scenes are listed below.
+
+============== ==============================================================
+Test           Scene
+============== ==============================================================
+blanker        noise of 8 LSB per part and a tone 30 dB above it at +1.7 MHz,
+               the floor settled at f = 8 with blanking off, then blanking at
+               f = 16 and l = 16 (pre 2, post 32, T = 8), and a pulse of
+               amplitude 1,800 at -2.9 MHz. Stage 0 is in AUTO at t = 16, the
+               AGC counts parts of magnitude 1 or more over windows of 2^16
+               against the target 0xFFFF, and the monitor window is 2^12 (CI)
+               or 2^16 (heavy), every window read and cleared. At the CI size
+               a pulse of 5,000 samples stays under the run limit, then l = 8
+               starts a suspension that f = 16 holds for 6,000 samples until
+               f = 4 is committed. At the heavy size the pulse lasts 70,000
+               samples
+monitor        full-scale input with the largest manual gain, every part of
+               every window read: -2,048 on both parts, full-scale values of
+               alternating sign (CI only), and a clipped tone at +2 MHz
+               through four ON stages at b = 2 whose zeros sit opposite the
+               tone. Windows of 2^10 (CI) or 2^16 (heavy)
+averages       a tone of amplitude 2,047 at +2 MHz raised by three ON stages at
+               b = 2 and held by stage 3 at b = 8 with its zero on the tone,
+               t = 4 and ratios of 0xFFFF, every stage's snapshot read per
+               window of 2^10, 4,096 samples at both sizes
+ceiling        noise of 1 LSB per part, AGC windows of 2^6 with step 2^-2,
+               level 7, target 0xFFFF and GAIN_MAX at M = 0xFFFF, G = 0
+============== ==============================================================
+
+The results of seed 1 at the heavy size are listed below, with the run time of
+each test on a machine shared with other runs. The module takes about
+14 minutes.
+
+============ ======== =======================================================
+Test         Run time Result
+============ ======== =======================================================
+blanker      10 min   a run of 65,536 samples blanked at entry from the
+                      pulse's first sample, the suspension from the next
+                      sample for exactly 4 x 2^16 = 262,144 samples, 65,538
+                      samples blanked (two by the pre-window) in one pulse,
+                      one suspension, the interrupt at O + 1 of its first
+                      sample, and stage 0 engaged at the sample that brought
+                      its warm count to 4 x 2^16, met
+monitor      3.5 min  MON_IN_POWER and MON_RQ_POWER 0x80_0000_0000 (2^39) and
+                      MON_OUT_POWER 6,422,528 at -2,048 on both parts, and the
+                      stages raising the tone's power 4.46 dB over the first
+                      1,024 samples, met
+averages     8 s      Aa of stage 3 at 5.2 x 10^11, met
+ceiling      12 s     M = 0xFFFF, G = 0 from sample 3,199 and held, no limit
+                      reported, met
+============ ======== =======================================================
+
 Cover points
 ============
 
@@ -570,13 +648,76 @@ With the stages OFF the tone, spread by the code wipe-off, lifts cells far
 from the signal over the threshold, while the signal cell stays below the
 floor. Both reports arrived 6,641 cycles after the job's last sample.
 
+``make test-heavy-chain``, which ``make test-heavy`` runs, repeats the chained
+test on three more scenes with both blocks starting from a random state drawn
+from the seed. The tone moves to -3.7 and +1.3 MHz at the same signal level,
+and the CI case's tone at +2.5 MHz is played under a signal at 48 dB-Hz, for
+which the job takes K = 64 blocks with its threshold for that K. Each scene
+runs with the stages in AUTO and OFF. Every front end output, read and
+interrupt edge is compared with the front end model, and every report with
+the engine's model on the front end model's output, as in the CI case. With
+the stages in AUTO a stage must engage before the job, and the job must find
+the signal in cell (100, 13) exactly when the two models find it in the same
+scene without the tone, which they must. With the stages OFF no stage may
+engage and the job must not find the signal in that cell.
+
+The results of seed 1 are listed below. The module took 12 minutes, of which
+each 48 dB-Hz run took about 5.
+
+============= ====== ============ ========== ====== ====== ====== ========= ===========
+Scene         Stages First        Peak cell  Peak   Floor  Detect Crossings Signal cell
+                     engagement
+============= ====== ============ ========== ====== ====== ====== ========= ===========
+-3.7 MHz,     AUTO   sample 1,023 (100, 13)  9,799  741    1      6         9,799
+58 dB-Hz      OFF    none         (155, 5)   4,709  911    1      1         557
++1.3 MHz,     AUTO   sample 1,023 (100, 13)  2,368  189    1      7         2,368
+58 dB-Hz      OFF    none         (3, 6)     2,991  457    1      13        391
++2.5 MHz,     AUTO   sample 1,023 (100, 13)  16,302 6,475  1      12        16,302
+48 dB-Hz      OFF    none         (249, 10)  40,778 14,184 1      983       10,576
+============= ====== ============ ========== ====== ====== ====== ========= ===========
+
+In every AUTO run the models without the tone also peak in cell (100, 13) and
+detect. Every report arrived 6,641 cycles after the job's last sample.
+
 Not covered
 ===========
 
 The false-blanking target is measured over 10^7 samples on the model's
 blanker alone, and the design repeats it over 2^20 samples. The
 post-correlation losses need whole milliseconds after the engagement, so
-they are measured only at the heavy sizes. A run limit of 2^16
-and a floor time constant of 2^16, whose suspension lasts 4 x 2^16 samples,
-are not reached by any test. The chained test runs one tone offset and one
-signal level.
+they are measured only at the heavy sizes. The run limit of 2^16 and the
+suspension of 4 x 2^16 samples at f = 16 are reached at the heavy size of the
+extremes module only, and the CI size shows a suspension under f = 16 for
+6,345 samples.
+
+``SAMPLE_COUNT`` and ``MISSED_COUNT`` wrap after 2^32 events, about
+10^11 cycles, which no simulation reaches. Their wrap and the reads across it
+are proved formally (see the front end's formal proofs, Count wrap).
+
+No monitor sum can saturate, since each register is wide enough for the
+largest window of 2^24 samples. The figures are listed below.
+
+=================== ===================================== ===============
+Register            Largest sum over 2^24 samples         Width
+=================== ===================================== ===============
+``MON_IN_POWER``    2^24 x 2^23 = 2^47                    48 bits
+``MON_RQ_POWER``    2^24 x 2 x (2^17)^2 = 2^59            64 bits
+``MON_OUT_POWER``   2^24 x 98 = 1,644,167,168             32 bits
+``MON_IN_CLIPS``    2^25 (so ``MON_OUT_CLIPS`` too)       32 bits
+``MON_LOST``        24 x 2^24 = 402,653,184               32 bits
+=================== ===================================== ===============
+
+The snapshot averages ``MON_AVG_X`` and ``MON_AVG_Y`` saturate at
+2^32 - 1, which the sizing bounds of the stages keep out of reach. The input
+of stage 3 is below 23,176 and its output below 46,400 in magnitude, so no
+integer average exceeds 2.16 x 10^9. The extremes module therefore reads the
+sums at full scale with windows of 2^10 and 2^16, where ``MON_IN_POWER``
+carries into its upper word, rather than at saturation. A window of 2^24
+samples would take about 8 hours on the simulator.
+
+The AGC's lowest gain, where a down step at G = 31 holds M = 0x8000, is not
+reached. A down step at G = 31 with M below 43,691 (step 2^-2) needs an
+output part of magnitude 1 at least, so a requantizer input part of at least
+24,576. That is twelve times the full-scale input, and the largest part seen
+through four stages is 4,759. The highest gain, M = 0xFFFF at G = 0, is
+reached by the extremes module.
