@@ -31,68 +31,27 @@ module bba_apb_checker
   else $error("APB: response while in reset");
 
   // ===========================================================================
-  // Slave response
+  // Bus protocol
   // ===========================================================================
-  property ready_in_access_p;
-    @(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i;
-  endproperty
-  assert property (ready_in_access_p)
-  else $error("APB: PREADY outside an access phase");
-
-  property error_with_ready_p;
-    @(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o;
-  endproperty
-  assert property (error_with_ready_p)
-  else $error("APB: PSLVERR without PREADY");
-
-  property error_reads_zero_p;
-    @(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> prdata_o == '0;
-  endproperty
-  assert property (error_reads_zero_p)
-  else $error("APB: error transfer with read data");
-
-  property idle_reads_zero_p;
-    @(posedge clk_i) disable iff (!rst_ni) !pready_o |-> prdata_o == '0;
-  endproperty
-  assert property (idle_reads_zero_p)
-  else $error("APB: read data outside a completed transfer");
-
-  // ===========================================================================
-  // Master protocol
-  // ===========================================================================
-  property enable_with_select_p;
-    @(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i;
-  endproperty
-  assert property (enable_with_select_p)
-  else $error("APB: PENABLE without PSEL");
-
-  property setup_then_access_p;
-    @(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i |=> psel_i && penable_i;
-  endproperty
-  assert property (setup_then_access_p)
-  else $error("APB: setup phase not followed by an access phase");
-
-  property access_ends_p;
-    @(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && pready_o |=> !penable_i;
-  endproperty
-  assert property (access_ends_p)
-  else $error("APB: access phase not followed by setup or idle");
-
-  property stable_while_waiting_p;
-    @(posedge clk_i) disable iff (!rst_ni)
-      psel_i && penable_i && !pready_o |=> psel_i && penable_i
-                                           && $stable(
-        pwrite_i
-    ) && $stable(
-        paddr_i
-    ) && $stable(
-        pwdata_i
-    ) && $stable(
-        pstrb_i
-    );
-  endproperty
-  assert property (stable_while_waiting_p)
-  else $error("APB: transfer changed during a wait state");
+  bba_apb_protocol_checker #(
+      .AddrWidth (ApbAddrWidth),
+      .DataWidth (ApbDataWidth),
+      .StrbWidth (ApbStrbWidth),
+      .WaitStates(1'b1),
+      .Label     ("APB")
+  ) u_protocol (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .psel_i   (psel_i),
+      .penable_i(penable_i),
+      .pwrite_i (pwrite_i),
+      .paddr_i  (paddr_i),
+      .pwdata_i (pwdata_i),
+      .pstrb_i  (pstrb_i),
+      .prdata_o (prdata_o),
+      .pready_o (pready_o),
+      .pslverr_o(pslverr_o)
+  );
 
   // ===========================================================================
   // Replica requests

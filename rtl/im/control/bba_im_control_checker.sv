@@ -102,56 +102,27 @@ module bba_im_control_checker
   else $error("control: interrupt while in reset");
 
   // ===========================================================================
-  // Master protocol
+  // Bus protocol
   // ===========================================================================
-  property enable_with_select_p;
-    @(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i;
-  endproperty
-  assert property (enable_with_select_p)
-  else $error("control: PENABLE without PSEL");
-
-  // The slave decodes the address in the setup cycle
-  property setup_then_access_p;
-    @(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i |=> psel_i && penable_i && $stable(
-        pwrite_i
-    ) && $stable(
-        paddr_i
-    ) && $stable(
-        pwdata_i
-    ) && $stable(
-        pstrb_i
-    );
-  endproperty
-  assert property (setup_then_access_p)
-  else $error("control: setup cycle not followed by the same access cycle");
-
-  property access_ends_p;
-    @(posedge clk_i) disable iff (!rst_ni) access |=> !penable_i;
-  endproperty
-  assert property (access_ends_p)
-  else $error("control: access cycle not followed by setup or idle");
-
-  // ===========================================================================
-  // Slave response
-  // ===========================================================================
-  // Gated by the sampled reset, so the edge that releases it is not checked
-  property ready_out_of_reset_p;
-    @(posedge clk_i) rst_ni |-> pready_o;
-  endproperty
-  assert property (ready_out_of_reset_p)
-  else $error("control: wait state");
-
-  property error_in_access_p;
-    @(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access && pready_o;
-  endproperty
-  assert property (error_in_access_p)
-  else $error("control: PSLVERR outside an access cycle");
-
-  property read_data_in_read_p;
-    @(posedge clk_i) disable iff (!rst_ni) !access || pwrite_i || pslverr_o |-> prdata_o == '0;
-  endproperty
-  assert property (read_data_in_read_p)
-  else $error("control: read data outside an accepted read");
+  bba_apb_protocol_checker #(
+      .AddrWidth (ApbAddrWidth),
+      .DataWidth (ApbDataWidth),
+      .StrbWidth (StrbWidth),
+      .WaitStates(1'b0),
+      .Label     ("control")
+  ) u_protocol (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .psel_i   (psel_i),
+      .penable_i(penable_i),
+      .pwrite_i (pwrite_i),
+      .paddr_i  (paddr_i),
+      .pwdata_i (pwdata_i),
+      .pstrb_i  (pstrb_i),
+      .prdata_o (prdata_o),
+      .pready_o (pready_o),
+      .pslverr_o(pslverr_o)
+  );
 
   // ===========================================================================
   // Commit and lockout

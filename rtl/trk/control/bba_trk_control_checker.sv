@@ -78,76 +78,27 @@ module bba_trk_control_checker
   else $error("control: interrupt or code store access while in reset");
 
   // ===========================================================================
-  // Slave response
+  // Bus protocol
   // ===========================================================================
-  property ready_in_access_p;
-    @(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i;
-  endproperty
-  assert property (ready_in_access_p)
-  else $error("control: PREADY outside an access phase");
-
-  property error_with_ready_p;
-    @(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o;
-  endproperty
-  assert property (error_with_ready_p)
-  else $error("control: PSLVERR without PREADY");
-
-  property error_reads_zero_p;
-    @(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> prdata_o == '0;
-  endproperty
-  assert property (error_reads_zero_p)
-  else $error("control: error transfer with read data");
-
-  property idle_reads_zero_p;
-    @(posedge clk_i) disable iff (!rst_ni) !pready_o |-> prdata_o == '0;
-  endproperty
-  assert property (idle_reads_zero_p)
-  else $error("control: read data outside a completed transfer");
-
-  // ===========================================================================
-  // Master protocol
-  // ===========================================================================
-  property enable_with_select_p;
-    @(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i;
-  endproperty
-  assert property (enable_with_select_p)
-  else $error("control: PENABLE without PSEL");
-
-  // The slave takes some checks in the setup cycle
-  property setup_then_access_p;
-    @(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i |=> psel_i && penable_i && $stable(
-        pwrite_i
-    ) && $stable(
-        paddr_i
-    ) && $stable(
-        pwdata_i
-    ) && $stable(
-        pstrb_i
-    );
-  endproperty
-  assert property (setup_then_access_p)
-  else $error("control: setup phase not followed by the same access phase");
-
-  property access_ends_p;
-    @(posedge clk_i) disable iff (!rst_ni) transfer_done |=> !penable_i;
-  endproperty
-  assert property (access_ends_p)
-  else $error("control: access phase not followed by setup or idle");
-
-  property stable_while_waiting_p;
-    @(posedge clk_i) disable iff (!rst_ni)
-      psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(
-        pwrite_i
-    ) && $stable(
-        paddr_i
-    ) && $stable(
-        pwdata_i
-    ) && $stable(
-        pstrb_i
-    );
-  endproperty
-  assert property (stable_while_waiting_p)
-  else $error("control: transfer changed during a wait state");
+  bba_apb_protocol_checker #(
+      .AddrWidth (ApbAddrWidth),
+      .DataWidth (ApbDataWidth),
+      .StrbWidth (StrbWidth),
+      .WaitStates(1'b1),
+      .Label     ("control")
+  ) u_protocol (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .psel_i   (psel_i),
+      .penable_i(penable_i),
+      .pwrite_i (pwrite_i),
+      .paddr_i  (paddr_i),
+      .pwdata_i (pwdata_i),
+      .pstrb_i  (pstrb_i),
+      .prdata_o (prdata_o),
+      .pready_o (pready_o),
+      .pslverr_o(pslverr_o)
+  );
 
   // ===========================================================================
   // Channel commands
