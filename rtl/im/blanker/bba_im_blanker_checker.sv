@@ -1,5 +1,5 @@
 // =============================================================================
-// bba_im_blanker_checker.sv : blanker latency, suspension and floor assertions
+// bba_im_blanker_checker.sv : blanker latency, window, suspension and floor assertions
 // =============================================================================
 
 module bba_im_blanker_checker
