@@ -375,6 +375,21 @@ built, entered the same way.
      - The engage and release ratios reset to 1.5 and 1.25.
      - ``test_im_tones.two_tones_two_stages``,
        ``test_im_tones.four_tones_four_stages``
+   * - IM-8
+     - Every stage adapted on its own output, which still holds the tones
+       that the later stages cancel. With two tones 35 dB above the noise,
+       the other tone moved the zero of stage 0 off its tone and drove it
+       against the unit circle, so the tone was left only 25 to 33 dB down.
+       The loss reached 10.0 dB on the design (tones at -2.5 and +1.25 MHz)
+       and 15.4 dB on the model (+3 and +2 MHz, one of six seeds), against a
+       bound of 3 dB. Found by the model.
+     - missed requirement
+     - An engaged stage adapts on the bank's output, which the design forms
+       from the stage's own y less what the later stages take. Both tones
+       are then about 56 dB down, and the loss is at most 1.11 dB over
+       six seeds and both orders of every pair.
+     - ``make model-targets-im``, ``test_im_heavy_tone.two_tones``,
+       ``test_im_tones.four_tones_four_stages``
 
 Checks that held
 ----------------

@@ -476,7 +476,9 @@ with z0 from the sample's bank.
 A stage whose mode is OFF outputs x, or zero for a blanked sample, and then
 takes its initial state.
 
-A stage in ON or AUTO computes:
+A stage in ON or AUTO computes the steps below. Steps 1 to 3 of all four
+stages come before step 4 of any stage, because step 4 reads v, the output
+of the notch bank for this sample (the requantizer input).
 
 1. p = rnd(z x a', 22), that is pr = rnd(zr a'r - zi a'i, 22) and
    pi = rnd(zr a'i + zi a'r, 22).
@@ -484,7 +486,9 @@ A stage in ON or AUTO computes:
    Ax, Ay, Aa, the warm count and the engagement, and a' becomes a. The
    stage stops here.
 3. a = x + p - fdiv(p, 2^b) and y = x - fdiv(p, 2^b), per part.
-4. g = y x conj(a'), that is gr = yr a'r + yi a'i and gi = yi a'r - yr a'i.
+4. The error u is v when the stage was engaged before this sample, and y
+   otherwise. g = u x conj(a'), that is gr = ur a'r + ui a'i and
+   gi = ui a'r - ur a'i.
 5. e is the position of the leading one of fdiv(Aa, 2^16), or 0 when that is
    0. The step shift is s = max(m + e - 22, 0).
 6. The candidate zc has the parts rnd(g, s) added to those of z, each
@@ -514,6 +518,17 @@ a ratio of 2, so each of several comparable tones engages its own stage,
 while on noise alone a notch passes slightly more power than it takes and
 the ratio stays near 1.
 
+An engaged stage adapts on the bank's output because its own y still holds
+every tone that a later stage cancels. In y x conj(a') such a tone adds a
+constant term that moves the zero off its own tone, by about 2^-2b times
+the power ratio of the two tones, and a term at the difference frequency
+that drives the zero against the unit circle. With two equal tones at
+b = 6 this left the notch 25 to 33 dB deep. The bank's output holds the
+other tones only where no later stage cancels them. A stage that is not
+engaged adapts on its own y, so it still moves to the strongest tone of its
+own input, and the engagement test always compares the stage's own input
+and output.
+
 Sizing
 ~~~~~~
 
@@ -522,7 +537,8 @@ The stage is sized from the bounds \|a| <= max|x| / (1 - beta) and
 input parts of stage 0 are at most 2,048, so \|x| <= 2,897 for stage 0 and
 \|x| <= 2^k x 2,897 for stage k. Stage 3 then has \|a| < 5.94 x 10^6 and
 \|y| < 46,400, inside the signed 24-bit and 18-bit parts with room for the
-rounding. The average widths follow from \|x|^2 and \|y|^2 below 2^35 and
+rounding. The error u is y or the bank's output, so its parts fit 18 bits
+as well. The average widths follow from \|x|^2 and \|y|^2 below 2^35 and
 \|a|^2 below 2^47.
 
 Requantizer

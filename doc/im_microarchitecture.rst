@@ -134,13 +134,24 @@ Each stage's state (z, a', the three averages, the warm count and the
 engagement) is held in flops. The products of all four stages share one
 pipelined complex multiplier of four signed 24 x 24 multipliers on a fixed
 schedule of 24 slots per sweep. Each stage takes four slots: its filter
-product z x a', its adaptation product y x conj(a'), and two slots of
+product z x a', its adaptation product u x conj(a'), and two slots of
 squares (\|x|^2 with \|y|^2, and \|zc|^2 with \|a|^2). The filter products
 depend only on each stage's own state, so the only serial path between the
 stages is the subtraction y = x - fdiv(p, 2^b) and the mode select. Every
 stage writes its state back before the next sample enters, 24 cycles later.
 The ratio products of the engagement test (52 x 16 bits) use a separate
 small multiplier, one product per stage per sample.
+
+The bank's output v, which an engaged stage adapts on, is registered by
+stage 3 in phase 5, after stage 0 has issued its adaptation product in
+phase 3. Each stage therefore forms v from its own y. A stage whose output
+is y takes fdiv(p, 2^b) from the sample and a stage whose output is x takes
+nothing, so v is y less the takes of the later stages. A take depends only
+on the stage's mode, its restart bit and its state before the sample, and
+each stage exports it combinationally. In step 1 a stage registers the sum
+of the later stages' takes, which have not run their own step 1 yet, and in
+step 2 it forms u = y less that sum when it is engaged, or u = y
+otherwise.
 
 Requantizer
 -----------
@@ -237,9 +248,10 @@ turn.
 Step Action                                                     Multiplier
 ==== ========================================================== ==================
 1    initial state on a restart or in OFF, fdiv(p, 2^b),
-     p - fdiv(p, 2^b) and the step shift s
-2    a, y and the stage output, passed to the next stage
-3    a' becomes a                                               y x conj(a')
+     p - fdiv(p, 2^b), the step shift s and the sum of the
+     later stages' takes
+2    a, y, u and the stage output, passed to the next stage
+3    a' becomes a                                               u x conj(a')
 6    fdiv(2g, 2^s), clamped
 7    candidate zc                                               \|x\|^2, \|y\|^2
 10   \|x\|^2 and \|y\|^2 taken
@@ -260,7 +272,7 @@ are given below. Phases 0 to 2 and 19 to 23 are free.
 ========= ================== ========= =====================
 Phases    Products           Stages    Ratio multiplier
 ========= ================== ========= =====================
-3 to 6    y x conj(a')       0 to 3
+3 to 6    u x conj(a')       0 to 3
 7 to 10   \|x\|^2, \|y\|^2   0 to 3
 11 to 14  \|zc\|^2, \|a\|^2  0 to 3
 14 to 17                               stages 0 to 3
