@@ -61,6 +61,8 @@ module bba_im_notch
   // Stages
   // ===========================================================================
   stage_value_t   [  StageCount:0] cascade_x;
+  acc_value_t     [StageCount-1:0] stage_notch_take;
+  acc_value_t     [  StageCount:1] notch_stage_later;
   mult_request_t  [StageCount-1:0] stage_mult_request;
   ratio_request_t [StageCount-1:0] stage_ratio_request;
   stage_state_t   [StageCount-1:0] stage_notch_state;
@@ -69,6 +71,14 @@ module bba_im_notch
 
   assign cascade_x[0].re = StageWidth'(sample_q.i);
   assign cascade_x[0].im = StageWidth'(sample_q.q);
+
+  // Takes of the later stages
+  assign notch_stage_later[StageCount] = '0;
+
+  for (genvar stage = 1; stage < StageCount; stage++) begin : gen_later
+    assign notch_stage_later[stage].re = notch_stage_later[stage+1].re + stage_notch_take[stage].re;
+    assign notch_stage_later[stage].im = notch_stage_later[stage+1].im + stage_notch_take[stage].im;
+  end
 
   for (genvar stage = 0; stage < StageCount; stage++) begin : gen_stage
     logic                 run;
@@ -87,6 +97,8 @@ module bba_im_notch
         .restart_i            (sample_q.tag.restart.stage[stage]),
         .cascade_stage_x_i    (cascade_x[stage]),
         .stage_cascade_x_o    (cascade_x[stage+1]),
+        .stage_notch_take_o   (stage_notch_take[stage]),
+        .notch_stage_later_i  (notch_stage_later[stage+1]),
         .stage_mult_request_o (stage_mult_request[stage]),
         .mult_stage_result_i  (mult_stage_result),
         .stage_ratio_request_o(stage_ratio_request[stage]),
@@ -186,7 +198,8 @@ module bba_im_notch
 
   assign notch_monitor_snapshot_o = snapshot_q;
 
+  // Stage 0 has no earlier stage to read its take
   logic unused_inputs;
-  assign unused_inputs = sample_q.valid;
+  assign unused_inputs = ^{sample_q.valid, stage_notch_take[0]};
 
 endmodule

@@ -56,6 +56,8 @@ bind bba_im_notch_stage bba_im_notch_stage_checker u_stage_checker (
     .a_wide_im           (a_wide_im),
     .y_wide_re           (y_wide_re),
     .y_wide_im           (y_wide_im),
+    .engaged_q           (engaged_q),
+    .later_q             (later_q),
     .zero_q              (zero_q),
     .result_sum          (result_sum)
 );

@@ -17,6 +17,8 @@ module bba_im_notch_stage
 
     input  stage_value_t cascade_stage_x_i,
     output stage_value_t stage_cascade_x_o,
+    output acc_value_t   stage_notch_take_o,
+    input  acc_value_t   notch_stage_later_i,
 
     output mult_request_t  stage_mult_request_o,
     input  mult_result_t   mult_stage_result_i,
@@ -97,7 +99,7 @@ module bba_im_notch_stage
   assign zero_init.im = {cfg_i.zero_q, SeedShift'(0)};
 
   // ===========================================================================
-  // Prepare: fdiv(p, 2^b), p - fdiv(p, 2^b) and the step shift
+  // Prepare: fdiv(p, 2^b), p - fdiv(p, 2^b), the step shift and later takes
   // ===========================================================================
   // A restart clears the state at the end of this step, so the prediction and
   // the |a|^2 average that this step reads are masked here.
@@ -112,6 +114,7 @@ module bba_im_notch_stage
   acc_value_t                   shifted_q;
   acc_value_t                   pole_q;
   logic       [ ShiftWidth-1:0] step_shift_q;
+  acc_value_t                   later_q;
 
   assign predict_used = restart_i ? '0 : predict_q;
   assign avg_a_used = restart_i ? '0 : avg_a_q;
@@ -137,6 +140,7 @@ module bba_im_notch_stage
       shifted_q <= shifted;
       pole_q <= pole;
       step_shift_q <= (step_sum < 0) ? '0 : step_sum[ShiftWidth-1:0];
+      later_q <= notch_stage_later_i;
     end
   end
 
@@ -154,6 +158,7 @@ module bba_im_notch_stage
   wide_t        y_wide_im;
   acc_value_t   a;
   stage_value_t y;
+  stage_value_t error;
   stage_value_t out;
   logic         pass_y;
 
@@ -169,7 +174,17 @@ module bba_im_notch_stage
   assign y.re = y_wide_re[StageWidth-1:0];
   assign y.im = y_wide_im[StageWidth-1:0];
 
+  // An engaged stage adapts on the bank output, which is its y less what the
+  // later stages take away
+  assign error.re = engaged_q ? y.re - StageWidth'(later_q.re) : y.re;
+  assign error.im = engaged_q ? y.im - StageWidth'(later_q.im) : y.im;
+
   assign pass_y = (cfg_i.mode == ModeOn) || ((cfg_i.mode == ModeAuto) && engaged_q);
+
+  // Earlier stages read the take before this stage's own prepare step, so it
+  // is formed from the restart-masked prediction and the engagement held
+  // from the previous sample.
+  assign stage_notch_take_o = pass_y ? shifted : '0;
 
   always_comb begin
     if (blank_i) begin
@@ -182,14 +197,16 @@ module bba_im_notch_stage
   end
 
   stage_value_t y_q;
+  stage_value_t error_q;
   acc_value_t   a_q;
   stage_value_t out_q;
 
   always_ff @(posedge clk_i) begin
     if (cascade) begin
-      y_q   <= y;
-      a_q   <= a;
-      out_q <= out;
+      y_q     <= y;
+      error_q <= error;
+      a_q     <= a;
+      out_q   <= out;
     end
   end
 
@@ -209,13 +226,13 @@ module bba_im_notch_stage
     if (adapt) begin
       stage_mult_request_o.valid    = 1'b1;
       stage_mult_request_o.subtract = 2'b10;
-      stage_mult_request_o.left[0]  = operand_t'(y_q.re);
+      stage_mult_request_o.left[0]  = operand_t'(error_q.re);
       stage_mult_request_o.right[0] = operand_t'(last_a_q.re);
-      stage_mult_request_o.left[1]  = operand_t'(y_q.im);
+      stage_mult_request_o.left[1]  = operand_t'(error_q.im);
       stage_mult_request_o.right[1] = operand_t'(last_a_q.im);
-      stage_mult_request_o.left[2]  = operand_t'(y_q.im);
+      stage_mult_request_o.left[2]  = operand_t'(error_q.im);
       stage_mult_request_o.right[2] = operand_t'(last_a_q.re);
-      stage_mult_request_o.left[3]  = operand_t'(y_q.re);
+      stage_mult_request_o.left[3]  = operand_t'(error_q.re);
       stage_mult_request_o.right[3] = operand_t'(last_a_q.im);
     end else if (squares_xy) begin
       stage_mult_request_o.valid    = 1'b1;
@@ -257,7 +274,7 @@ module bba_im_notch_stage
   assign result_sum = mult_stage_result_i.sum;
 
   // ===========================================================================
-  // Adaptation: g = y conj(a'), then rnd(g, s) added to z
+  // Adaptation: g = u conj(a'), then rnd(g, s) added to z
   // ===========================================================================
   typedef logic signed [ProductSumWidth:0] doubled_t;
   typedef logic signed [TermWidth-1:0] term_t;

@@ -27,6 +27,8 @@ module bba_im_notch_stage_checker
     input logic signed  [  AccWidth:0] a_wide_im,
     input logic signed  [  AccWidth:0] y_wide_re,
     input logic signed  [  AccWidth:0] y_wide_im,
+    input logic                        engaged_q,
+    input acc_value_t                  later_q,
     input zero_value_t                 zero_q,
     input product_sum_t [MultSums-1:0] result_sum
 );
@@ -50,7 +52,7 @@ module bba_im_notch_stage_checker
   endfunction
 
   // ===========================================================================
-  // Widths of a, y and p
+  // Widths of a, y, u and p
   // ===========================================================================
   a_a_width :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) cascade |-> fits(
@@ -64,6 +66,20 @@ module bba_im_notch_stage_checker
       y_wide_re, StageWidth
   ) && fits(
       y_wide_im, StageWidth
+  ));
+
+  // The stage keeps only the low bits of u, so its full value is formed here
+  logic signed [AccWidth:0] error_wide_re;
+  logic signed [AccWidth:0] error_wide_im;
+
+  assign error_wide_re = engaged_q ? y_wide_re - (AccWidth + 1)'(later_q.re) : y_wide_re;
+  assign error_wide_im = engaged_q ? y_wide_im - (AccWidth + 1)'(later_q.im) : y_wide_im;
+
+  a_error_width :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) cascade |-> fits(
+      error_wide_re, StageWidth
+  ) && fits(
+      error_wide_im, StageWidth
   ));
 
   a_p_width :
