@@ -78,6 +78,8 @@ class JobSlots:
         return self.reader is not None
 
     def acquire(self):
+        if not self.shared:
+            return None
         with self.lock:
             if self.implicit_free:
                 self.implicit_free = False
@@ -90,6 +92,8 @@ class JobSlots:
                     raise
 
     def release(self, token):
+        if not self.shared:
+            return
         if token is None:
             with self.lock:
                 self.implicit_free = True
