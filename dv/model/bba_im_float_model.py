@@ -130,24 +130,33 @@ class Stage:
         self.warm = 0
         self.engaged = False
 
-    def step(self, x: complex, blank: bool = False) -> complex:
+    def filter(self, x: complex, blank: bool = False):
+        """Steps 1 to 3; returns the output and the values that update() reads,
+        None for a blanked sample or a stage in OFF."""
         cfg = self.cfg
         if cfg.mode == MODE_OFF:
             self.initial()
-            return 0j if blank else x
+            return (0j if blank else x), None
 
         p = self.z * self.a_last
         if blank:
             self.a_last = p
-            return 0j
+            return 0j, None
 
-        # filter
         beta = 1.0 - 2.0 ** -cfg.width
         a = x + beta * p
         y = x - (1.0 - beta) * p
+        out = y if cfg.mode == MODE_ON or self.engaged else x
+        return out, (x, a, y, self.engaged)
 
-        # adaptation
-        g = y * self.a_last.conjugate()
+    def update(self, filtered, v: complex):
+        """Steps 4 to 9 with the bank output v."""
+        cfg = self.cfg
+        x, a, y, engaged = filtered
+
+        # adaptation, on the bank output once engaged
+        u = v if engaged else y
+        g = u * self.a_last.conjugate()
         if self.exact_step:
             mu = 2.0 ** -cfg.step / self.aa if self.aa > 0 else 2.0 ** -ZERO_FRAC
         else:
@@ -164,14 +173,19 @@ class Stage:
         self.ay += (abs(y) ** 2 - self.ay) * alpha
         self.aa += (abs(a) ** 2 - self.aa) * alpha
         self.warm = min(self.warm + 1, 4 << 16)
-        engaged = self.engaged
         if self.warm >= 4 << cfg.average:
             if not engaged:
                 self.engaged = self.ax > cfg.engage * self.ay
             else:
                 self.engaged = not self.ax < cfg.release * self.ay
         self.a_last = a
-        return y if cfg.mode == MODE_ON or engaged else x
+
+    def step(self, x: complex, blank: bool = False) -> complex:
+        """One sample through a stage that is the bank's only stage."""
+        out, filtered = self.filter(x, blank)
+        if filtered is not None:
+            self.update(filtered, out)
+        return out
 
 
 def cascade(x, settings: List[StageSettings], blank=None, exact_step: bool = False,
@@ -184,9 +198,14 @@ def cascade(x, settings: List[StageSettings], blank=None, exact_step: bool = Fal
     flags = np.zeros(count, dtype=bool) if blank is None else np.asarray(blank, dtype=bool)
     for n in range(count):
         value = complex(x[n])
+        filtered = []
         for k, stage in enumerate(stages):
-            value = stage.step(value, bool(flags[n]))
+            value, values = stage.filter(value, bool(flags[n]))
+            filtered.append(values)
             outputs[k, n] = value
+        for k, stage in enumerate(stages):
+            if filtered[k] is not None:
+                stage.update(filtered[k], value)
             zeros[k, n] = stage.z
     return outputs, zeros
 

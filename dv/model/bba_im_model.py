@@ -343,8 +343,18 @@ def _check(value, low, high, name):
 # =============================================================================
 # Notch stage
 # =============================================================================
-def stage_step(stage, cfg, xr, xi, blank):
-    """One sample through a stage in ON or AUTO; returns (yr, yi, change)."""
+class Filtered:
+    """Values of steps 1 to 3 of a stage that its steps 4 to 9 read."""
+    __slots__ = ("xr", "xi", "ar", "ai", "yr", "yi", "engaged")
+
+    def __init__(self, xr, xi, ar, ai, yr, yi, engaged):
+        self.xr, self.xi, self.ar, self.ai, self.yr, self.yi = xr, xi, ar, ai, yr, yi
+        self.engaged = engaged
+
+
+def stage_filter(stage, cfg, xr, xi, blank):
+    """Steps 1 to 3 of a stage in ON or AUTO; returns (output re, output im, filtered),
+    with filtered None for a blanked sample, which ends there."""
     zr, zi, apr, api = stage.zr, stage.zi, stage.ar, stage.ai
     half = 1 << (ZERO_FRAC - 1)
     pr = (zr * apr - zi * api + half) >> ZERO_FRAC
@@ -355,7 +365,7 @@ def stage_step(stage, cfg, xr, xi, blank):
         if not (ACC_MIN <= pr <= ACC_MAX and ACC_MIN <= pi <= ACC_MAX):
             raise ModelError(f"held a = ({pr}, {pi}) leaves signed {ACC_BITS} bits")
         stage.ar, stage.ai = pr, pi
-        return 0, 0, False
+        return 0, 0, None
 
     # filter
     b = cfg.width
@@ -366,10 +376,23 @@ def stage_step(stage, cfg, xr, xi, blank):
         raise ModelError(f"a = ({ar}, {ai}) leaves signed {ACC_BITS} bits")
     if not (STAGE_MIN <= yr <= STAGE_MAX and STAGE_MIN <= yi <= STAGE_MAX):
         raise ModelError(f"y = ({yr}, {yi}) leaves signed {STAGE_BITS} bits")
+    filtered = Filtered(xr, xi, ar, ai, yr, yi, stage.engaged)
+    if cfg.mode == MODE_ON or stage.engaged:
+        return yr, yi, filtered
+    return xr, xi, filtered
 
-    # adaptation
-    gr = yr * apr + yi * api
-    gi = yi * apr - yr * api
+
+def stage_adapt(stage, cfg, filtered, vr, vi):
+    """Steps 4 to 9 of a stage with the bank output v; returns the change."""
+    zr, zi, apr, api = stage.zr, stage.zi, stage.ar, stage.ai
+    xr, xi, ar, ai, yr, yi = filtered.xr, filtered.xi, filtered.ar, filtered.ai, filtered.yr, filtered.yi
+
+    # adaptation, on the bank output once engaged
+    ur, ui = (vr, vi) if filtered.engaged else (yr, yi)
+    if not (STAGE_MIN <= ur <= STAGE_MAX and STAGE_MIN <= ui <= STAGE_MAX):
+        raise ModelError(f"u = ({ur}, {ui}) leaves signed {STAGE_BITS} bits")
+    gr = ur * apr + ui * api
+    gi = ui * apr - ur * api
     level = stage.aa >> AVG_FRAC
     e = level.bit_length() - 1 if level else 0
     s = cfg.step + e - ZERO_FRAC
@@ -407,10 +430,16 @@ def stage_step(stage, cfg, xr, xi, blank):
             stage.engaged = not (ax << 8) < cfg.release * ay
 
     stage.ar, stage.ai = ar, ai
-    change = stage.engaged != engaged
-    if cfg.mode == MODE_ON or engaged:
-        return yr, yi, change
-    return xr, xi, change
+    return stage.engaged != engaged
+
+
+def stage_step(stage, cfg, xr, xi, blank):
+    """One sample through a stage in ON or AUTO that is the bank's only
+    stage, so that its output is the bank output; returns (out re, out im, change)."""
+    outr, outi, filtered = stage_filter(stage, cfg, xr, xi, blank)
+    if filtered is None:
+        return outr, outi, False
+    return outr, outi, stage_adapt(stage, cfg, filtered, outr, outi)
 
 
 # =============================================================================
@@ -761,23 +790,28 @@ class ImModel:
         record.pulse_start = blank and not self._last_blank
         self._last_blank = blank
 
-        # notch stages
+        # notch stages: every filter first, since the adaptation reads the
+        # bank output
         restart = record.restart
         xr, xi = (0, 0) if blank else (record.i, record.q)
         stage_out = []
-        change_mask = 0
+        filtered = []
         for k in range(STAGE_COUNT):
             stage = self._stages[k]
             cfg = bank.stages[k]
             if restart >> k & 1:
                 stage.initial(cfg.zero_r, cfg.zero_i)
+            values = None
             if cfg.mode == MODE_OFF:
                 stage.initial(cfg.zero_r, cfg.zero_i)
             else:
-                xr, xi, change = stage_step(stage, cfg, xr, xi, blank)
-                if change:
-                    change_mask |= 1 << k
+                xr, xi, values = stage_filter(stage, cfg, xr, xi, blank)
+            filtered.append(values)
             stage_out.append((xr, xi))
+        change_mask = 0
+        for k in range(STAGE_COUNT):
+            if filtered[k] is not None and stage_adapt(self._stages[k], bank.stages[k], filtered[k], xr, xi):
+                change_mask |= 1 << k
         record.stage_out = tuple(stage_out)
         record.zero = tuple((stage.zr, stage.zi) for stage in self._stages)
         record.engaged = tuple(stage.engaged for stage in self._stages)
