@@ -48,10 +48,9 @@ SYNTH_TRK_MACRO_USE ?= 16
 
 # Interference-mitigation front end. Its units stay modules with the ports of
 # the RTL and no logic across their borders, so that the equivalence proofs
-# can take them one by one. This run costs some 0.5% in cells against a flat
-# one, and the layout takes its netlist as it is. No array of the block
-# reaches a macro, so the macros that the script loads by default must stay
-# unused.
+# can take them one by one, and the layout takes this netlist as it is. No
+# array of the block reaches a macro, so the macros that the script loads by
+# default must stay unused.
 SYNTH_IM_TOP        ?= bba_im_top
 SYNTH_IM_F          ?= rtl/im/bba_im_rtl.f
 SYNTH_IM_SDC        ?= syn/bba_im_top.sdc
