@@ -20,12 +20,13 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang --top bba_im_formal_banks bba_im_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_banks.sv
+read_slang --top bba_im_formal_banks bba_im_pkg.sv bba_apb_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_banks.sv
 prep -top bba_im_formal_banks
 setundef -undriven -anyseq
 
 [files]
 ../rtl/im/bba_im_pkg.sv
+../rtl/common/bba_apb_pkg.sv
 ../rtl/common/bba_fifo.sv
 ../rtl/im/ingress/bba_im_ingress.sv
 ../rtl/im/control/bba_im_control_pkg.sv

@@ -25,14 +25,15 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-counts: read_slang --top bba_im_formal_counts bba_im_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_counts.sv
-wrap: read_slang -D FREE_START --top bba_im_formal_counts bba_im_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_counts.sv
-check: read_slang -D FREE_START --top bba_im_formal_counts bba_im_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_counts.sv
+counts: read_slang --top bba_im_formal_counts bba_im_pkg.sv bba_apb_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_counts.sv
+wrap: read_slang -D FREE_START --top bba_im_formal_counts bba_im_pkg.sv bba_apb_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_counts.sv
+check: read_slang -D FREE_START --top bba_im_formal_counts bba_im_pkg.sv bba_apb_pkg.sv bba_fifo.sv bba_im_ingress.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_counts.sv
 prep -top bba_im_formal_counts
 setundef -undriven -anyseq
 
 [files]
 ../rtl/im/bba_im_pkg.sv
+../rtl/common/bba_apb_pkg.sv
 ../rtl/common/bba_fifo.sv
 ../rtl/im/ingress/bba_im_ingress.sv
 ../rtl/im/monitor/bba_im_monitor.sv

@@ -21,12 +21,13 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang --top bba_im_formal_windows bba_im_pkg.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_windows.sv
+read_slang --top bba_im_formal_windows bba_im_pkg.sv bba_apb_pkg.sv bba_im_monitor.sv bba_im_control_pkg.sv bba_im_control_staging.sv bba_im_control_banks.sv bba_im_control_status.sv bba_im_control.sv bba_im_formal_windows.sv
 prep -top bba_im_formal_windows
 setundef -undriven -anyseq
 
 [files]
 ../rtl/im/bba_im_pkg.sv
+../rtl/common/bba_apb_pkg.sv
 ../rtl/im/monitor/bba_im_monitor.sv
 ../rtl/im/control/bba_im_control_pkg.sv
 ../rtl/im/control/bba_im_control_staging.sv

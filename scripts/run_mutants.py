@@ -150,6 +150,7 @@ def design_files(base: pathlib.Path, unit: str):
         folders += ("ingress",) if unit == "trk/channel" else ()
     if unit.startswith("im/"):
         files.append(base / "rtl" / "im" / "bba_im_pkg.sv")
+    files += sorted((base / "rtl" / "common").glob("*_pkg.sv"))
     files += sorted((base / "rtl" / unit).glob("*_pkg.sv"))
     for folder in dict.fromkeys(folders):
         files += [path for path in sorted((base / "rtl" / folder).glob("*.sv"))

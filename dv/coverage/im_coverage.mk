@@ -16,8 +16,10 @@ IM_COV_EXCLUSIONS := dv/coverage/im_exclusions.txt
 IM_COV_POINTS     := dv/coverage/bba_im_cover.sv
 IM_COV_SOURCES    := $(IM_COV_POINTS) dv/coverage/bba_im_cover_bind.sv
 
-# The reset synchronizer and the input FIFO are shared with the other blocks
-IM_COV_SCOPE      := rtl/im/ rtl/common/bba_reset_sync.sv rtl/common/bba_fifo.sv
+# The reset synchronizer, the input FIFO and the register word helpers are
+# shared with the other blocks
+IM_COV_SCOPE      := rtl/im/ rtl/common/bba_reset_sync.sv rtl/common/bba_fifo.sv \
+                     rtl/common/bba_apb_pkg.sv
 
 .PHONY: coverage-im coverage-im-build coverage-im-runs coverage-im-report
 

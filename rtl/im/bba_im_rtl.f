@@ -1,4 +1,5 @@
 rtl/im/bba_im_pkg.sv
+rtl/common/bba_apb_pkg.sv
 rtl/common/bba_reset_sync.sv
 rtl/common/bba_fifo.sv
 -f rtl/im/ingress/ingress.f

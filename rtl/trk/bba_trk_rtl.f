@@ -1,5 +1,6 @@
 rtl/bba_pkg.sv
 rtl/trk/bba_trk_pkg.sv
+rtl/common/bba_apb_pkg.sv
 rtl/common/bba_reset_sync.sv
 rtl/common/bba_ram_sp.sv
 rtl/common/bba_ram_2p.sv

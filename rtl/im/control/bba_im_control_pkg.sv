@@ -5,6 +5,11 @@
 package bba_im_control_pkg;
 
   import bba_im_pkg::*;
+  import bba_apb_pkg::strobe_mask;
+  import bba_apb_pkg::merge_word;
+
+  // Exported, so that every module importing this package sees them
+  export bba_apb_pkg::strobe_mask; export bba_apb_pkg::merge_word;
 
   // ===========================================================================
   // Register words, paddr[9:2]
@@ -224,20 +229,6 @@ package bba_im_control_pkg;
   // ===========================================================================
   // The word helpers take whole words and read only a few of their bits
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [ApbDataWidth-1:0] strobe_mask(input logic [StrbWidth-1:0] strobes);
-    logic [ApbDataWidth-1:0] mask;
-    for (int unsigned byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      mask[8*byte_index+:8] = {8{strobes[byte_index]}};
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [ApbDataWidth-1:0] merge_word(input logic [ApbDataWidth-1:0] current,
-                                                         input logic [ApbDataWidth-1:0] written,
-                                                         input logic [ApbDataWidth-1:0] mask);
-    return (written & mask) | (current & ~mask);
-  endfunction
-
   function automatic logic [ApbDataWidth-1:0] gain_word(input gain_t gain);
     logic [ApbDataWidth-1:0] word;
     word                                 = '0;

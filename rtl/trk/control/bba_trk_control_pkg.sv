@@ -5,6 +5,11 @@
 package bba_trk_control_pkg;
 
   import bba_trk_pkg::*;
+  import bba_apb_pkg::strobe_mask;
+  import bba_apb_pkg::merge_word;
+
+  // Exported, so that every module importing this package sees them
+  export bba_apb_pkg::strobe_mask; export bba_apb_pkg::merge_word;
 
   // ===========================================================================
   // Address pages
@@ -221,20 +226,6 @@ package bba_trk_control_pkg;
   // ===========================================================================
   // The word helpers take whole structs and pack only a few of their fields
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [ApbDataWidth-1:0] strobe_mask(input logic [StrbWidth-1:0] strobes);
-    logic [ApbDataWidth-1:0] mask;
-    for (int unsigned byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      mask[8*byte_index+:8] = {8{strobes[byte_index]}};
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [ApbDataWidth-1:0] merge_word(input logic [ApbDataWidth-1:0] current,
-                                                         input logic [ApbDataWidth-1:0] written,
-                                                         input logic [ApbDataWidth-1:0] mask);
-    return (written & mask) | (current & ~mask);
-  endfunction
-
   function automatic logic [ApbDataWidth-1:0] coeff_word(input coeff_t coeff);
     logic [ApbDataWidth-1:0] word;
     word                                  = '0;
