@@ -20,7 +20,7 @@ Use
     env.play_regular(values, first, 24)       # [(i, q), ...] every 24 cycles
     env.write(address, data, strobe=0xF, cycle=None)   # returns an Access
     env.read(address, cycle=None)                      # returns an Access
-    await env.wait_until(cycle)               # or await env.wait(count)
+    await env.wait_until(cycle)               # or await env.wait_cycles(count)
     await env.settle()                        # every transfer done
     await env.drain()                         # every played sample is out
     env.check()                               # raises on any mismatch
@@ -89,10 +89,11 @@ from dataclasses import dataclass, field
 from typing import List, Optional
 
 import cocotb
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import Timer
 from cocotb.utils import get_sim_time
 
 from bba_im_model import ImModel
+from common.bba_harness import CLOCK_PERIOD_NS, RESET_SYNC_EDGES, HarnessTime
 
 # =============================================================================
 # Harness constants
@@ -100,8 +101,6 @@ from bba_im_model import ImModel
 # Sizes as in bba_im_tb_top
 PLAYER_DEPTH = 65536
 APB_DEPTH = 4096
-CLOCK_PERIOD_NS = 2
-RESET_SYNC_EDGES = 2
 
 SWEEP_CYCLES = 24
 LATENCY_CYCLES = 416
@@ -204,7 +203,7 @@ class Scoreboard:
 # =============================================================================
 # Environment
 # =============================================================================
-class ImEnv:
+class ImEnv(HarnessTime):
     """Harness access, epochs and model comparison of one test."""
 
     def __init__(self, dut):
@@ -228,23 +227,8 @@ class ImEnv:
         self.refill_task = None
 
     # =========================================================================
-    # Time
+    # Epochs
     # =========================================================================
-    def cycle(self) -> int:
-        """Cycle of the next rising edge."""
-        return int(self.dut.cycle.value)
-
-    async def wait_until(self, cycle: int):
-        """Return in the falling half of the cycle before cycle, or at once if it is past."""
-        now = self.cycle()
-        if cycle > now + 2:
-            await Timer((cycle - now - 2) * CLOCK_PERIOD_NS, unit="ns")
-        while self.cycle() < cycle:
-            await FallingEdge(self.clk)
-
-    async def wait(self, count: int):
-        await self.wait_until(self.cycle() + count)
-
     @property
     def epoch(self) -> Epoch:
         return self.epochs[-1]
@@ -316,13 +300,12 @@ class ImEnv:
         level = self.dut.in_reset.value
         if not level.is_resolvable or int(level):
             release = now + low_cycles
-            self.dut.reset_release_cycle.value = release
+            self.set_reset_cycles(None, release)
             self.reset_cycle = now
         else:
             assert_cycle = now + 2
             release = assert_cycle + low_cycles
-            self.dut.reset_assert_cycle.value = assert_cycle
-            self.dut.reset_release_cycle.value = release
+            self.set_reset_cycles(assert_cycle, release)
             self.reset_cycle = assert_cycle
         r0 = release + RESET_SYNC_EDGES
         self.epochs.append(Epoch(r0, ImModel()))
@@ -339,8 +322,7 @@ class ImEnv:
         if low_cycles < 1:
             raise TestbenchError("reset must hold rst_ni low for a cycle at least")
         release = assert_cycle + low_cycles
-        self.dut.reset_assert_cycle.value = assert_cycle
-        self.dut.reset_release_cycle.value = release
+        self.set_reset_cycles(assert_cycle, release)
         self.epoch.end = assert_cycle
         r0 = release + RESET_SYNC_EDGES
         self.epochs.append(Epoch(r0, ImModel()))
@@ -507,7 +489,7 @@ class ImEnv:
         if self.last_arrival is not None:
             await self.wait_until(self.last_arrival + LIFETIME_CYCLES + DRAIN_MARGIN)
         while self.samples_waiting():
-            await self.wait(4096)
+            await self.wait_cycles(4096)
             self._refill_player()
 
     # =========================================================================

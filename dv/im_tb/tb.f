@@ -1,1 +1,2 @@
+dv/common/bba_tb_clock_reset.sv
 dv/im_tb/bba_im_tb_top.sv

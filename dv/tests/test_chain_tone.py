@@ -122,7 +122,7 @@ async def chain_run(dut, mode: int, label: str):
     front.play([(r0 + cycle, i, q) for cycle, i, q in case.arrivals])
 
     # engine slot and timed job
-    await front.wait(ENGINE_RESET_CYCLES)
+    await front.wait_cycles(ENGINE_RESET_CYCLES)
     acquisition = job()
     await engine.load_slot(0, slot_config())
     await engine.submit_ok(acquisition)

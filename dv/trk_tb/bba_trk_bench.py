@@ -5,11 +5,12 @@
 import cocotb
 from cocotb.triggers import Timer
 
+from common.bba_harness import CLOCK_PERIOD_NS
 from model import bba_trk_model
 
 import bba_trk_regs as regs
 import bba_trk_timing as timing
-from bba_trk_env import CLOCK_PERIOD_NS, Access, TestbenchError, TrkEnv
+from bba_trk_env import Access, TestbenchError, TrkEnv
 from bba_trk_ingress import Ingress
 from bba_trk_scoreboard import KIND_DUMP, Scoreboard, parse_record
 

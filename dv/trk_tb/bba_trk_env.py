@@ -6,16 +6,14 @@ from dataclasses import dataclass
 from typing import Optional
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from common.bba_harness import RESET_SYNC_EDGES, HarnessTime
 
 # Harness sizes, as in bba_trk_tb_top
 PLAYER_DEPTH = 65536
 READY_DEPTH = 256
 APB_DEPTH = 64
-CLOCK_PERIOD_NS = 2
-
-# Internal reset ends two edges after the release cycle
-RESET_SYNC_EDGES = 2
 
 # Player entries go to the harness through this file and beats come back
 # through the beat file, named as in the harness
@@ -54,7 +52,7 @@ class Beat:
     cycle: int
 
 
-class TrkEnv:
+class TrkEnv(HarnessTime):
     """Reset, sample player, APB master and record sink of the harness."""
 
     def __init__(self, dut):
@@ -75,32 +73,13 @@ class TrkEnv:
         self.set_ready_pattern(None)
 
     # =========================================================================
-    # Time
-    # =========================================================================
-    def cycle(self) -> int:
-        """Cycle of the next edge."""
-        return int(self.dut.cycle.value)
-
-    async def wait_until(self, cycle: int):
-        """Return at a falling edge with the edge of cycle next, or at once if it is past."""
-        now = self.cycle()
-        if cycle > now + 2:
-            await Timer((cycle - now - 2) * CLOCK_PERIOD_NS, unit="ns")
-        while self.cycle() < cycle:
-            await FallingEdge(self.clk)
-
-    async def wait_cycles(self, count: int):
-        await self.wait_until(self.cycle() + count)
-
-    # =========================================================================
     # Reset
     # =========================================================================
     def program_reset(self, assert_cycle: int, release_cycle: int) -> int:
         """Reset from assert_cycle; returns the first cycle out of reset."""
         if release_cycle <= assert_cycle:
             raise TestbenchError("reset released before it asserts")
-        self.dut.reset_assert_cycle.value = assert_cycle
-        self.dut.reset_release_cycle.value = release_cycle
+        self.set_reset_cycles(assert_cycle, release_cycle)
         return release_cycle + RESET_SYNC_EDGES
 
     def in_reset(self) -> bool:
@@ -109,7 +88,7 @@ class TrkEnv:
         return not value.is_resolvable or bool(int(value))
 
     def program_release(self, release_cycle: int) -> int:
-        self.dut.reset_release_cycle.value = release_cycle
+        self.set_reset_cycles(None, release_cycle)
         return release_cycle + RESET_SYNC_EDGES
 
     # =========================================================================

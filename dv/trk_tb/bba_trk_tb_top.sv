@@ -20,53 +20,25 @@ module bba_trk_tb_top #(
   localparam string BeatFileSuffix = ".beats";
 
   // ===========================================================================
-  // Clock and cycle count
+  // Clock, cycle count and reset
   // ===========================================================================
-  // The cycle of an edge is the value of cycle sampled at that edge. Every
-  // time the harness records, and every time the test programs, is in these
-  // units.
   logic                  clk;
   logic [CycleWidth-1:0] cycle;
+  logic                  rst_n;
+  logic                  in_reset;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  initial cycle = '0;
-  always @(posedge clk) cycle <= cycle + 1;
+  bba_tb_clock_reset #(
+      .CycleWidth(CycleWidth)
+  ) u_clock_reset (
+      .clk_o     (clk),
+      .cycle_o   (cycle),
+      .rst_no    (rst_n),
+      .in_reset_o(in_reset)
+  );
 
   // Build the test reads
   logic [4:0] channel_count;
   assign channel_count = 5'(ChannelCount);
-
-  // ===========================================================================
-  // Reset
-  // ===========================================================================
-  // rst_n falls at 0.25 ns, so the random start state is reset before the
-  // first edge. Later it changes at a falling edge, so the edge of the
-  // programmed cycle is the first to see the new value.
-  logic                  rst_n;
-  logic [CycleWidth-1:0] reset_assert_cycle;
-  logic [CycleWidth-1:0] reset_release_cycle;
-
-  initial begin
-    rst_n               = 1'b1;
-    reset_assert_cycle  = '0;
-    reset_release_cycle = '1;
-    #0.25 rst_n = 1'b0;
-  end
-
-  always @(negedge clk) begin
-    if (cycle == reset_assert_cycle) rst_n = 1'b0;
-    if (cycle == reset_release_cycle) rst_n = 1'b1;
-  end
-
-  // Internal reset as the two-stage synchronizer makes it: the edges of the
-  // release cycle and the one after are still in reset. A release cycle of
-  // all ones means none is programmed.
-  logic in_reset;
-  assign in_reset = cycle >= reset_assert_cycle &&
-                    (reset_release_cycle == '1 || reset_release_cycle < reset_assert_cycle ||
-                     cycle < reset_release_cycle + 2);
 
   // ===========================================================================
   // DUT
