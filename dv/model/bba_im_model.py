@@ -81,6 +81,19 @@ RESTART = 0x068
 NOTCH_BASE = 0x080
 NOTCH_STRIDE = 0x010
 MON_INDEX = 0x100
+MON_IN_POWER_LO = 0x104
+MON_IN_POWER_HI = 0x108
+MON_RQ_POWER_LO = 0x10C
+MON_RQ_POWER_HI = 0x110
+MON_OUT_POWER = 0x114
+MON_BLANKED = 0x118
+MON_PULSES = 0x11C
+MON_SUSPENSIONS = 0x120
+MON_IN_CLIPS = 0x124
+MON_OUT_CLIPS = 0x128
+MON_LOST = 0x12C
+MON_FLOOR = 0x130
+MON_GAIN = 0x134
 MON_STAGE_BASE = 0x140
 MON_STAGE_STRIDE = 0x020
 
@@ -95,6 +108,26 @@ def notch_ratio(k):
 
 def notch_zero(k):
     return NOTCH_BASE + NOTCH_STRIDE * k + 8
+
+
+def mon_zero_i(k):
+    return MON_STAGE_BASE + MON_STAGE_STRIDE * k
+
+
+def mon_zero_q(k):
+    return MON_STAGE_BASE + MON_STAGE_STRIDE * k + 4
+
+
+def mon_stage(k):
+    return MON_STAGE_BASE + MON_STAGE_STRIDE * k + 8
+
+
+def mon_avg_x(k):
+    return MON_STAGE_BASE + MON_STAGE_STRIDE * k + 12
+
+
+def mon_avg_y(k):
+    return MON_STAGE_BASE + MON_STAGE_STRIDE * k + 16
 
 
 ID_VALUE = (0xBBA2 << 16) | 0x01
@@ -140,24 +173,27 @@ for _k in range(STAGE_COUNT):
 
 # read-only snapshot registers, by offset
 MONITOR_NAMES = {
-    0x100: "MON_INDEX",
-    0x104: "MON_IN_POWER_LO",
-    0x108: "MON_IN_POWER_HI",
-    0x10C: "MON_RQ_POWER_LO",
-    0x110: "MON_RQ_POWER_HI",
-    0x114: "MON_OUT_POWER",
-    0x118: "MON_BLANKED",
-    0x11C: "MON_PULSES",
-    0x120: "MON_SUSPENSIONS",
-    0x124: "MON_IN_CLIPS",
-    0x128: "MON_OUT_CLIPS",
-    0x12C: "MON_LOST",
-    0x130: "MON_FLOOR",
-    0x134: "MON_GAIN",
+    MON_INDEX: "MON_INDEX",
+    MON_IN_POWER_LO: "MON_IN_POWER_LO",
+    MON_IN_POWER_HI: "MON_IN_POWER_HI",
+    MON_RQ_POWER_LO: "MON_RQ_POWER_LO",
+    MON_RQ_POWER_HI: "MON_RQ_POWER_HI",
+    MON_OUT_POWER: "MON_OUT_POWER",
+    MON_BLANKED: "MON_BLANKED",
+    MON_PULSES: "MON_PULSES",
+    MON_SUSPENSIONS: "MON_SUSPENSIONS",
+    MON_IN_CLIPS: "MON_IN_CLIPS",
+    MON_OUT_CLIPS: "MON_OUT_CLIPS",
+    MON_LOST: "MON_LOST",
+    MON_FLOOR: "MON_FLOOR",
+    MON_GAIN: "MON_GAIN",
 }
 for _k in range(STAGE_COUNT):
-    for _offset, _name in enumerate(("MON_ZERO_I", "MON_ZERO_Q", "MON_STAGE", "MON_AVG_X", "MON_AVG_Y")):
-        MONITOR_NAMES[MON_STAGE_BASE + MON_STAGE_STRIDE * _k + 4 * _offset] = f"{_name}[{_k}]"
+    MONITOR_NAMES[mon_zero_i(_k)] = f"MON_ZERO_I[{_k}]"
+    MONITOR_NAMES[mon_zero_q(_k)] = f"MON_ZERO_Q[{_k}]"
+    MONITOR_NAMES[mon_stage(_k)] = f"MON_STAGE[{_k}]"
+    MONITOR_NAMES[mon_avg_x(_k)] = f"MON_AVG_X[{_k}]"
+    MONITOR_NAMES[mon_avg_y(_k)] = f"MON_AVG_Y[{_k}]"
 MONITOR_OFFSETS = {name: offset for offset, name in MONITOR_NAMES.items()}
 
 READ_ONLY = {ID, STATUS, SAMPLE_COUNT, MISSED_COUNT} | set(MONITOR_NAMES)

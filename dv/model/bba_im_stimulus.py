@@ -9,14 +9,19 @@ from typing import Dict, Iterable, List, Optional, Sequence, Tuple
 
 import numpy as np
 
+try:
+    from . import bba_im_model as im
+except ImportError:
+    import bba_im_model as im
+
 SAMPLE_RATE_HZ = 16.368e6
 CHIP_RATE_HZ = 2.046e6
-SWEEP_CYCLES = 24
-FIFO_DEPTH = 4
-LATENCY_CYCLES = 416
-LOCKOUT_CYCLES = 576
-INPUT_MIN = -2048
-INPUT_MAX = 2047
+SWEEP_CYCLES = im.SWEEP_CYCLES
+FIFO_DEPTH = im.FIFO_DEPTH
+LATENCY_CYCLES = im.LATENCY_CYCLES
+LOCKOUT_CYCLES = im.LOCKOUT_CYCLES
+INPUT_MIN = im.INPUT_MIN
+INPUT_MAX = im.INPUT_MAX
 SAMPLES_PER_MS = 16368
 
 # DME pulse pair of the X channel
@@ -279,72 +284,55 @@ def sample_index(arrival_list: Sequence[Tuple[int, int, int]]) -> Dict[int, int]
 
 
 # =============================================================================
-# Register words
+# Register words, as the model maps them
 # =============================================================================
-REG_ID = 0x000
-REG_STATUS = 0x004
-REG_IRQ_STATUS = 0x008
-REG_IRQ_ENABLE = 0x00C
-REG_COMMIT = 0x010
-REG_SAMPLE_COUNT = 0x014
-REG_MISSED_COUNT = 0x018
-REG_BLANK_CTRL = 0x040
-REG_BLANK_THRESHOLD = 0x044
-REG_BLANK_ABSOLUTE = 0x048
-REG_BLANK_POST = 0x04C
-REG_AGC_CTRL = 0x050
-REG_AGC_TARGET = 0x054
-REG_GAIN = 0x058
-REG_GAIN_MIN = 0x05C
-REG_GAIN_MAX = 0x060
-REG_MON_CTRL = 0x064
-REG_RESTART = 0x068
-REG_MON_INDEX = 0x100
-REG_MON_BLANKED = 0x118
-REG_MON_PULSES = 0x11C
-REG_MON_SUSPENSIONS = 0x120
-REG_MON_FLOOR = 0x130
-REG_MON_GAIN = 0x134
+REG_ID = im.ID
+REG_STATUS = im.STATUS
+REG_IRQ_STATUS = im.IRQ_STATUS
+REG_IRQ_ENABLE = im.IRQ_ENABLE
+REG_COMMIT = im.COMMIT
+REG_SAMPLE_COUNT = im.SAMPLE_COUNT
+REG_MISSED_COUNT = im.MISSED_COUNT
+REG_BLANK_CTRL = im.BLANK_CTRL
+REG_BLANK_THRESHOLD = im.BLANK_THRESHOLD
+REG_BLANK_ABSOLUTE = im.BLANK_ABSOLUTE
+REG_BLANK_POST = im.BLANK_POST
+REG_AGC_CTRL = im.AGC_CTRL
+REG_AGC_TARGET = im.AGC_TARGET
+REG_GAIN = im.GAIN
+REG_GAIN_MIN = im.GAIN_MIN
+REG_GAIN_MAX = im.GAIN_MAX
+REG_MON_CTRL = im.MON_CTRL
+REG_RESTART = im.RESTART
+REG_MON_INDEX = im.MON_INDEX
+REG_MON_BLANKED = im.MON_BLANKED
+REG_MON_PULSES = im.MON_PULSES
+REG_MON_SUSPENSIONS = im.MON_SUSPENSIONS
+REG_MON_FLOOR = im.MON_FLOOR
+REG_MON_GAIN = im.MON_GAIN
 
-IRQ_WINDOW = 1 << 0
-IRQ_MISSED = 1 << 1
-IRQ_LOST = 1 << 2
-IRQ_SUSPENSION = 1 << 3
-IRQ_CHANGE_SHIFT = 4
-IRQ_AGC_LIMIT = 1 << 8
-IRQ_ALL = 0x1FF
+reg_notch_ctrl = im.notch_ctrl
+reg_notch_ratio = im.notch_ratio
+reg_notch_zero = im.notch_zero
+reg_mon_zero_i = im.mon_zero_i
+reg_mon_zero_q = im.mon_zero_q
+reg_mon_stage = im.mon_stage
 
-STATUS_BANK = 1 << 0
-STATUS_LOCKOUT = 1 << 1
-STATUS_SUSPENDED = 1 << 2
-STATUS_AGC_LIMIT = 1 << 3
-STATUS_ENGAGED_SHIFT = 4
+IRQ_WINDOW = im.IRQ_WINDOW
+IRQ_MISSED = im.IRQ_MISSED
+IRQ_LOST = im.IRQ_LOST
+IRQ_SUSPENSION = im.IRQ_SUSPENSION
+IRQ_CHANGE_SHIFT = im.IRQ_CHANGE_SHIFT
+IRQ_AGC_LIMIT = im.IRQ_AGC_LIMIT
+IRQ_ALL = im.IRQ_ALL
 
-MODE_OFF, MODE_ON, MODE_AUTO = 0, 1, 2
+STATUS_BANK = im.STATUS_BANK
+STATUS_LOCKOUT = im.STATUS_LOCKOUT
+STATUS_SUSPENDED = im.STATUS_SUSPENDED
+STATUS_AGC_LIMIT = im.STATUS_AGC_LIMIT
+STATUS_ENGAGED_SHIFT = im.STATUS_ENGAGED_SHIFT
 
-
-def reg_notch_ctrl(stage: int) -> int:
-    return 0x080 + 16 * stage
-
-
-def reg_notch_ratio(stage: int) -> int:
-    return 0x084 + 16 * stage
-
-
-def reg_notch_zero(stage: int) -> int:
-    return 0x088 + 16 * stage
-
-
-def reg_mon_zero_i(stage: int) -> int:
-    return 0x140 + 32 * stage
-
-
-def reg_mon_zero_q(stage: int) -> int:
-    return 0x144 + 32 * stage
-
-
-def reg_mon_stage(stage: int) -> int:
-    return 0x148 + 32 * stage
+MODE_OFF, MODE_ON, MODE_AUTO = im.MODE_OFF, im.MODE_ON, im.MODE_AUTO
 
 
 def gain_fields(value: float) -> Tuple[int, int]:
