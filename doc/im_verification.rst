@@ -222,9 +222,9 @@ Module       Tests Run time Measured
 ============ ===== ======== ==================================================
 tone         4     90 s     engaged after sample 1,023, the tone 61 dB down,
                             zero within 25 Hz, no engagement with no tone
-tones        2     66 s     all stages engaged after sample 1,023, zeros
-                            within 2.1 kHz, tones 29 to 54 dB down and within
-                            0.1 dB of the notch responses
+tones        2     73 s     all stages engaged after sample 1,023, zeros
+                            within 78 Hz, tones 50 to 58 dB down and within
+                            0.2 dB of the notch responses
 pulses       3     68 s     tone at least 44 dB down after every run (float
                             stage 42 dB, 12 dB if fed zeros), 100.00% of the
                             pulse energy blanked
@@ -262,7 +262,7 @@ no interference, loss against unquantized      0.06 dB, 1.18% blanked, no
 input (2^20 samples)                           engagement
 false blanking at f = 8 (2^20 samples)         1.11 times e^-T at T = 6, 1.01
                                                at T = 8
-two tones, loss against no tones (16 ms)       2.86 dB, bound 3 dB
+two tones, loss against no tones (16 ms)       0.24 dB, bound 3 dB
 DME pairs at 2,700 per second, energy blanked  99.999%
 DME pairs, loss against no pulses (16 ms)      0.44 dB
 exceeding at T = 4 and f = 4 (2^20 samples)    3.69%, float blanker the same
@@ -364,14 +364,14 @@ one tone, loss        0.04 to 0.26 dB over 31 ms, bound 2 dB   ``model-targets-i
 one tone, stages OFF  13.9 to 24.2 dB, and no correlation peak ``model-targets-im``       met
                       left at -6 and -1 MHz, bound above 8 dB  ``test-heavy-im-tone``
 two tones, stages     both stages engaged for good by sample   ``model-targets-im``       met
-                      3,034 in every pair, zeros within 1.05   ``test-heavy-im-tone``
+                      3,088 in every pair, zeros within 0.07   ``test-heavy-im-tone``
                       kHz of their tones, bound 10 kHz
-two tones, loss       1.20, 1.25 and 0.49 dB at -1.75 and      ``model-targets-im``       missed
-                      +1.5, +2 and +3, -5.5 and +4 MHz, 1.90   ``test-heavy-im-tone``
-                      dB at -2.5 and +1.25 MHz, and 3.07 dB in
-                      the reverse order. On the design 10.0 dB
-                      at -2.5 and +1.25 MHz (seed 6, 15 ms).
-                      Bound 3 dB
+two tones, loss       0.45, 0.37 and 0.36 dB at -1.75 and      ``model-targets-im``       met
+                      +1.5, +2 and +3, -5.5 and +4 MHz, 0.56   ``test-heavy-im-tone``
+                      dB at -2.5 and +1.25 MHz, and 0.51 dB in
+                      the reverse order. On the design
+                      0.74 dB at -2.5 and +1.25 MHz (seed 6,
+                      15 ms). Bound 3 dB
 false blanking        1.149, 1.102 and 1.105 times e^-T at T = ``model-targets-im``       met
                       6, 7 and 8 with f = 8, and 1.099 and     ``test-heavy-im-blanking``
                       1.037 at T = 6 and 8 with f = 12, over
@@ -391,14 +391,19 @@ AGC                   within 0.5 dB after 73,728 samples after ``model-targets-i
                       12.03 and 12.00 dB, bound 2^18
 ===================== ======================================== ========================== ======
 
-The two-tone loss is over its bound for tones at -2.5 and +1.25 MHz. In the
-run on the design both stages engage and stay engaged, but the zero of stage
-0 settles 0.57 kHz from the +1.25 MHz tone, which leaves that tone only
-31.6 dB down, about 3 dB above the noise, for the rest of the run. On the
-model the same pair loses 1.90 dB at another seed and 3.07 dB with the
-stages' order reversed, so the loss of two tones varies widely between runs.
-The failing runs stay in the heavy size of the tone module and in
-``make model-targets-im``.
+The two-tone loss depends on the seed, because a residual tone costs as
+much as the code's spectrum at its frequency, so the pairs of the target
+were also run on the model at full size with seeds 3 to 8, in both orders.
+Every one of these 48 runs meets the target, with losses of 0.08 to
+1.11 dB, both stages engaged for good by sample 3,099 and zeros within
+0.2 kHz. Both tones are about 56 dB down at the last stage, and two fixed
+notches on the tones cost at most 0.12 dB. Most of the rest is a DC offset at
+the bank's output. Because y = x - fdiv(p, 2^b) rounds the subtracted term
+down, every engaged stage adds about 0.5 LSB to each part, and after the
+carrier is removed the offset falls on the strongest lines of the code's
+spectrum. In the run at -2.5 and +1.25 MHz with seed 8 over 16 ms, the loss
+of 0.97 dB falls to 0.19 dB when the offset is taken out of the bank's
+output, and the requantizer's input loses as much as its output.
 
 The repeats on the design are listed below with their sizes and results on
 seed 1, on a machine shared with other runs. At the default size the AGC
@@ -417,13 +422,13 @@ quiet    16,384 samples   34 s, no           2^20 samples     30 min, no
                           engagement, met                     engagement, loss
                                                               0.13 dB over 63 ms,
                                                               met
-tone     8,192 samples    35 s, engaged      16 ms per run    15 min, one tone
+tone     8,192 samples    54 s, engaged      16 ms per run    17 min, one tone
          per tone run     after sample                        met with a loss of
                           1,023, tone 60.6                    0.16 dB and no peak
                           dB down, zeros                      left with the stage
-                          within 0.32 kHz,                    OFF, two tones
-                          met                                 missed with a loss
-                                                              of 10.0 dB
+                          within 0.18 kHz,                    OFF, two tones met
+                          met                                 with a loss of 0.74
+                                                              dB
 blanking 12,288 samples,  46 s, 1.248 times  2^20 samples,    31 min, 1.157 times
          step at f = 6    e^-T (bound        step at f = 8    e^-T, step ratio
                           72.5%), step ratio                  1.000, met
