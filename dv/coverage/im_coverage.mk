@@ -6,7 +6,7 @@ IM_COV_MAKEFILE   := $(firstword $(MAKEFILE_LIST))
 IM_COV_DIR        := $(abspath $(BUILD))/coverage_im
 
 # The gate-level module repeats a short random case and stays out
-IM_COV_TESTS      ?= pass regs reset stream windows lockout tone tones pulses blanker limits agc events random mutants
+IM_COV_TESTS      ?= pass regs reset stream windows lockout tone tones pulses blanker limits agc events random mutants extremes
 IM_COV_JOBS       ?= $(JOBS)
 IM_COV_SEED       ?= $(SEED)
 IM_COV_MIN        ?= 90
