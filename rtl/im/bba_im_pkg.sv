@@ -145,6 +145,12 @@ package bba_im_pkg;
     logic [GainShiftWidth-1:0] shift;
   } gain_t;
 
+  // Reset gain 1.0 x 2^-15, loaded by the AGC restart as well
+  localparam gain_t GainReset = '{
+      mantissa: {1'b1, {(MantissaWidth - 1) {1'b0}}},
+      shift: GainShiftWidth'(15)
+  };
+
   typedef struct packed {
     logic                       auto_gain;
     logic [ShiftFieldWidth-1:0] window;

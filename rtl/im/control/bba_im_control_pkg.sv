@@ -137,14 +137,13 @@ package bba_im_control_pkg;
   localparam int unsigned NotchStepMin = 1;
   localparam logic [ModeWidth-1:0] ModeUnused = 2'd3;
 
-  // A seed zero may lie on the unit circle, |z0|^2 <= 2^28 at 14 fraction bits
+  // A seed zero may lie on the unit circle
   localparam int unsigned SeedSquareWidth = 2 * SeedWidth;
-  localparam logic [SeedSquareWidth-1:0] SeedSquareMax = 1 << 28;
+  localparam logic [SeedSquareWidth-1:0] SeedSquareMax = 1 << (2 * SeedFracWidth);
 
   // ===========================================================================
   // Reset values
   // ===========================================================================
-  localparam gain_t GainReset = '{mantissa: 16'h8000, shift: 5'd15};
   localparam gain_t GainMinReset = '{mantissa: 16'h8000, shift: 5'd31};
   localparam gain_t GainMaxReset = '{mantissa: 16'h8000, shift: 5'd9};
 

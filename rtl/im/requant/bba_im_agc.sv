@@ -35,7 +35,6 @@ module bba_im_agc
   localparam logic [MantissaWidth-1:0] MantissaLow = {1'b1, {(MantissaWidth - 1) {1'b0}}};
   localparam logic [MantissaWidth-1:0] MantissaHigh = '1;
   localparam logic [GainShiftWidth-1:0] ShiftLast = '1;
-  localparam gain_t GainReset = '{mantissa: MantissaLow, shift: GainShiftWidth'(15)};
 
   gain_t                       gain_q;
   logic  [  AgcCountWidth-1:0] samples_q;
