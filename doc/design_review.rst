@@ -390,6 +390,20 @@ built, entered the same way.
        six seeds and both orders of every pair.
      - ``make model-targets-im``, ``test_im_heavy_tone.two_tones``,
        ``test_im_tones.four_tones_four_stages``
+   * - IM-9
+     - Each stage subtracted fdiv(p, 2^b), which rounds down, so every
+       engaged stage added about 0.5 LSB of DC to each part of its output.
+       Once the carrier is removed the offset falls on the strongest lines
+       of the code's spectrum. With two tones at -2.5 and +1.25 MHz (seed 8,
+       16 ms) the loss was 0.97 dB on the model, 0.19 dB with the offset
+       taken out of the bank's output and 0.14 dB on the float model.
+     - lesser
+     - The subtracted term is rnd(p, b), rounded to nearest, in a, in y and
+       in the take that each stage exports for the bank's output.
+       The two-tone loss is then 0.11 to 0.29 dB and the one-tone loss
+       at most 0.23 dB on the model, and the run above loses 0.12 dB.
+     - ``make model-targets-im``, ``test_im_heavy_tone.two_tones``,
+       ``test_im_model.test_stage_first_samples_by_hand``
 
 Checks that held
 ----------------

@@ -485,7 +485,7 @@ of the notch bank for this sample (the requantizer input).
 2. For a blanked sample, a = p and the output is zero. The state keeps z,
    Ax, Ay, Aa, the warm count and the engagement, and a' becomes a. The
    stage stops here.
-3. a = x + p - fdiv(p, 2^b) and y = x - fdiv(p, 2^b), per part.
+3. a = x + p - rnd(p, b) and y = x - rnd(p, b), per part.
 4. The error u is v when the stage was engaged before this sample, and y
    otherwise. g = u x conj(a'), that is gr = ur a'r + ui a'i and
    gi = ui a'r - ur a'i.
@@ -528,6 +528,10 @@ other tones only where no later stage cancels them. A stage that is not
 engaged adapts on its own y, so it still moves to the strongest tone of its
 own input, and the engagement test always compares the stage's own input
 and output.
+
+The term rnd(p, b) is rounded to nearest. A floor there would add about half
+an LSB of DC to each part of y in every engaged stage, and that offset falls
+on the strongest spectral lines of the signal's code.
 
 Sizing
 ~~~~~~

@@ -137,7 +137,7 @@ schedule of 24 slots per sweep. Each stage takes four slots: its filter
 product z x a', its adaptation product u x conj(a'), and two slots of
 squares (\|x|^2 with \|y|^2, and \|zc|^2 with \|a|^2). The filter products
 depend only on each stage's own state, so the only serial path between the
-stages is the subtraction y = x - fdiv(p, 2^b) and the mode select. Every
+stages is the subtraction y = x - rnd(p, b) and the mode select. Every
 stage writes its state back before the next sample enters, 24 cycles later.
 The ratio products of the engagement test (52 x 16 bits) use a separate
 small multiplier, one product per stage per sample.
@@ -145,13 +145,17 @@ small multiplier, one product per stage per sample.
 The bank's output v, which an engaged stage adapts on, is registered by
 stage 3 in phase 5, after stage 0 has issued its adaptation product in
 phase 3. Each stage therefore forms v from its own y. A stage whose output
-is y takes fdiv(p, 2^b) from the sample and a stage whose output is x takes
+is y takes rnd(p, b) from the sample and a stage whose output is x takes
 nothing, so v is y less the takes of the later stages. A take depends only
 on the stage's mode, its restart bit and its state before the sample, and
 each stage exports it combinationally. In step 1 a stage registers the sum
 of the later stages' takes, which have not run their own step 1 yet, and in
 step 2 it forms u = y less that sum when it is engaged, or u = y
 otherwise.
+
+The rounded term rnd(p, b) is formed in step 1 as an arithmetic shift of
+p + 2^(b-1) on 25 bits, because that sum can leave the 24 bits of p. The
+result and p - rnd(p, b) fit 24 bits again since b is at least 2.
 
 Requantizer
 -----------
@@ -247,8 +251,8 @@ turn.
 ==== ========================================================== ==================
 Step Action                                                     Multiplier
 ==== ========================================================== ==================
-1    initial state on a restart or in OFF, fdiv(p, 2^b),
-     p - fdiv(p, 2^b), the step shift s and the sum of the
+1    initial state on a restart or in OFF, rnd(p, b),
+     p - rnd(p, b), the step shift s and the sum of the
      later stages' takes
 2    a, y, u and the stage output, passed to the next stage
 3    a' becomes a                                               u x conj(a')

@@ -358,19 +358,19 @@ one tone, engagement  engaged after sample 1,023 at every      ``model-targets-i
                       offset and held, bound 4,096             ``test-heavy-im-tone``
 one tone, suppression 60.7 to 60.8 dB down at the stage output ``model-targets-im``       met
                       (60.9 to 61.0 dB at the port), zeros     ``test-heavy-im-tone``
-                      within 52 Hz, bound 30 dB
-one tone, loss        0.04 to 0.26 dB over 31 ms, bound 2 dB   ``model-targets-im``       met
+                      within 49 Hz, bound 30 dB
+one tone, loss        -0.07 to 0.23 dB over 31 ms, bound 2 dB  ``model-targets-im``       met
                                                                ``test-heavy-im-tone``
 one tone, stages OFF  13.9 to 24.2 dB, and no correlation peak ``model-targets-im``       met
                       left at -6 and -1 MHz, bound above 8 dB  ``test-heavy-im-tone``
 two tones, stages     both stages engaged for good by sample   ``model-targets-im``       met
-                      3,088 in every pair, zeros within 0.07   ``test-heavy-im-tone``
+                      3,092 in every pair, zeros within 0.07   ``test-heavy-im-tone``
                       kHz of their tones, bound 10 kHz
-two tones, loss       0.45, 0.37 and 0.36 dB at -1.75 and      ``model-targets-im``       met
-                      +1.5, +2 and +3, -5.5 and +4 MHz, 0.56   ``test-heavy-im-tone``
-                      dB at -2.5 and +1.25 MHz, and 0.51 dB in
+two tones, loss       0.16, 0.14 and 0.11 dB at -1.75 and      ``model-targets-im``       met
+                      +1.5, +2 and +3, -5.5 and +4 MHz, 0.29   ``test-heavy-im-tone``
+                      dB at -2.5 and +1.25 MHz, and 0.23 dB in
                       the reverse order. On the design
-                      0.74 dB at -2.5 and +1.25 MHz (seed 6,
+                      0.22 dB at -2.5 and +1.25 MHz (seed 6,
                       15 ms). Bound 3 dB
 false blanking        1.149, 1.102 and 1.105 times e^-T at T = ``model-targets-im``       met
                       6, 7 and 8 with f = 8, and 1.099 and     ``test-heavy-im-blanking``
@@ -379,7 +379,7 @@ false blanking        1.149, 1.102 and 1.105 times e^-T at T = ``model-targets-i
 pulses, energy        99.999% of the pulse energy blanked      ``model-targets-im``       met
                       (9.00% of the samples), over the tone    ``test-heavy-im-pulses``
                       99.997% (6.34%), bound 99%
-pulses, loss          0.31 dB, over the tone 0.36 dB, bound 1  ``model-targets-im``       met
+pulses, loss          0.31 dB, over the tone 0.28 dB, bound 1  ``model-targets-im``       met
                       dB                                       ``test-heavy-im-pulses``
 noise step            one suspension at each setting, and from ``model-targets-im``       met
                       the run limit plus 8 x 2^f samples after ``test-heavy-im-blanking``
@@ -394,16 +394,15 @@ AGC                   within 0.5 dB after 73,728 samples after ``model-targets-i
 The two-tone loss depends on the seed, because a residual tone costs as
 much as the code's spectrum at its frequency, so the pairs of the target
 were also run on the model at full size with seeds 3 to 8, in both orders.
-Every one of these 48 runs meets the target, with losses of 0.08 to
-1.11 dB, both stages engaged for good by sample 3,099 and zeros within
-0.2 kHz. Both tones are about 56 dB down at the last stage, and two fixed
-notches on the tones cost at most 0.12 dB. Most of the rest is a DC offset at
-the bank's output. Because y = x - fdiv(p, 2^b) rounds the subtracted term
-down, every engaged stage adds about 0.5 LSB to each part, and after the
-carrier is removed the offset falls on the strongest lines of the code's
-spectrum. In the run at -2.5 and +1.25 MHz with seed 8 over 16 ms, the loss
-of 0.97 dB falls to 0.19 dB when the offset is taken out of the bank's
-output, and the requantizer's input loses as much as its output.
+Both tones are about 56 dB down at the last stage, and two fixed notches on
+the tones cost at most 0.12 dB. The subtracted term rnd(p, b) is rounded to
+nearest, so an engaged stage leaves no DC offset at the bank's output. With
+the term rounded down, every engaged stage added about 0.5 LSB to each part,
+which after the carrier is removed falls on the strongest lines of the
+code's spectrum. In the run at -2.5 and +1.25 MHz with seed 8 over 16 ms the
+loss is 0.12 dB, against 0.97 dB with the term rounded down and 0.14 dB on
+the float model. With the term rounded down the 48 runs lost 0.08 to
+1.11 dB.
 
 The repeats on the design are listed below with their sizes and results on
 seed 1, on a machine shared with other runs. At the default size the AGC
@@ -424,10 +423,10 @@ quiet    16,384 samples   34 s, no           2^20 samples     30 min, no
                                                               met
 tone     8,192 samples    54 s, engaged      16 ms per run    17 min, one tone
          per tone run     after sample                        met with a loss of
-                          1,023, tone 60.6                    0.16 dB and no peak
+                          1,023, tone 60.6                    0.01 dB and no peak
                           dB down, zeros                      left with the stage
                           within 0.18 kHz,                    OFF, two tones met
-                          met                                 with a loss of 0.74
+                          met                                 with a loss of 0.22
                                                               dB
 blanking 12,288 samples,  46 s, 1.248 times  2^20 samples,    31 min, 1.157 times
          step at f = 6    e^-T (bound        step at f = 8    e^-T, step ratio

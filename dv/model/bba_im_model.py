@@ -405,7 +405,8 @@ def stage_filter(stage, cfg, xr, xi, blank):
 
     # filter
     b = cfg.width
-    dr, di = pr >> b, pi >> b
+    half = 1 << (b - 1)
+    dr, di = (pr + half) >> b, (pi + half) >> b
     ar, ai = xr + pr - dr, xi + pi - di
     yr, yi = xr - dr, xi - di
     if not (ACC_MIN <= ar <= ACC_MAX and ACC_MIN <= ai <= ACC_MAX):

@@ -517,24 +517,24 @@ def test_stage_first_samples_by_hand():
     stage, outputs = run_stage(stage_settings(zero=0x2000), [(101, 0), (0, 100)])
 
     # first sample: a' = 0, so p = 0, y = x and z keeps the seed
-    # second: p = rnd(0.5 * 101) = 51, fdiv(51, 4) = 12, e = 9, s = 0
-    assert outputs == [(101, 0), (-12, 100)]
-    assert (stage.ar, stage.ai) == (39, 100)
-    assert (stage.zr, stage.zi) == ((1 << 21) - 1212, 10100)
+    # second: p = rnd(0.5 * 101) = 51, rnd(51, 2) = 13, e = 9, s = 0
+    assert outputs == [(101, 0), (-13, 100)]
+    assert (stage.ar, stage.ai) == (38, 100)
+    assert (stage.zr, stage.zi) == ((1 << 21) - 1313, 10100)
     assert stage.ax == 41783296 + 38348544
-    assert stage.ay == 41783296 + 38938368
-    assert stage.aa == 41783296 + 44578560
+    assert stage.ay == 41783296 + 39040768
+    assert stage.aa == 41783296 + 44263168
     assert stage.warm == 2
 
 
 def test_stage_step_shift_rounds():
-    # m = 15 gives s = 15 + 9 - 22 = 2: rnd(-1212, 2) = -303, rnd(10100, 2) = 2525
+    # m = 15 gives s = 15 + 9 - 22 = 2: rnd(-1313, 2) = -328, rnd(10100, 2) = 2525
     stage, outputs = run_stage(stage_settings(step=15, zero=0x2000), [(101, 0), (0, 100)])
-    assert (stage.zr, stage.zi) == ((1 << 21) - 303, 2525)
+    assert (stage.zr, stage.zi) == ((1 << 21) - 328, 2525)
 
     stage, outputs = run_stage(stage_settings(step=15, zero=0x2000), [(101, 0), (0, 101)])
     # gi = 101 * 101 = 10201, rnd(10201, 2) = fdiv(10203, 4) = 2550
-    assert (stage.zr, stage.zi) == ((1 << 21) - 303, 2550)
+    assert (stage.zr, stage.zi) == ((1 << 21) - 328, 2550)
 
 
 def test_stage_candidate_on_circle_kept_and_outside_moved_in():
@@ -542,15 +542,15 @@ def test_stage_candidate_on_circle_kept_and_outside_moved_in():
     stage, _ = run_stage(stage_settings(zero=0x4000), [(101, 0)])
     assert (stage.zr, stage.zi) == (1 << 22, 0)
 
-    # p = 101, y = 200 - 25 = 175, g = 17675 pushes z outside
+    # p = 101, rnd(101, 2) = 25, y = 200 - 25 = 175, g = 17675 pushes z outside
     stage, outputs = run_stage(stage_settings(zero=0x4000), [(101, 0), (200, 0)])
     assert outputs[1] == (175, 0)
     assert (stage.zr, stage.zi) == ((1 << 22) - 64, 0)
 
-    # negative part: p = (0, -101), fdiv(-101, 4) = -26, y = (0, -174)
+    # negative part: p = (0, -101), rnd(-101, 2) = -25, y = (0, -175)
     stage, outputs = run_stage(stage_settings(zero=0xC000_0000), [(101, 0), (0, -200)])
-    assert outputs[1] == (0, -174)
-    assert (stage.ar, stage.ai) == (0, -275)
+    assert outputs[1] == (0, -175)
+    assert (stage.ar, stage.ai) == (0, -276)
     assert (stage.zr, stage.zi) == (0, -(1 << 22) + 64)
 
 
@@ -560,7 +560,7 @@ def test_stage_inward_move_rounds_down():
     stage.zr, stage.zi, stage.ar, stage.ai = 0, -(1 << 22) + 1, 101, 0
 
     # zc leaves the circle, fdiv(-4194303, 2^16) = -64
-    assert im.stage_step(stage, settings, 0, -200, False)[:2] == (0, -174)
+    assert im.stage_step(stage, settings, 0, -200, False)[:2] == (0, -175)
     assert (stage.zr, stage.zi) == (0, -(1 << 22) + 1 + 64)
 
 
@@ -616,7 +616,7 @@ def test_auto_output_follows_engagement_before_the_sample():
     # releases on this sample, still outputs y
     stage = prepared_stage(0, 10 ** 12, 63, True)
     stage.zr, stage.ar = 1 << 21, 101
-    assert im.stage_step(stage, settings, 0, 100, False) == (-12, 100, True)
+    assert im.stage_step(stage, settings, 0, 100, False) == (-13, 100, True)
     assert not stage.engaged
 
 
@@ -630,11 +630,11 @@ def test_stage_through_the_block():
     bench.stream([(101, 0), (0, 100)])
     records = finish(bench)
     assert records[0].restart == 0b0001
-    assert [record.stage_out[0] for record in records] == [(101, 0), (-12, 100)]
-    assert [record.v for record in records] == [(101, 0), (-12, 100)]
-    assert records[1].zero[0] == ((1 << 21) - 1212, 10100)
+    assert [record.stage_out[0] for record in records] == [(101, 0), (-13, 100)]
+    assert [record.v for record in records] == [(101, 0), (-13, 100)]
+    assert records[1].zero[0] == ((1 << 21) - 1313, 10100)
 
-    # gain 2^-4: 101 / 16 = 6.3, -12 / 16 = -0.75, 100 / 16 = 6.25
+    # gain 2^-4: 101 / 16 = 6.3, -13 / 16 = -0.81, 100 / 16 = 6.25
     assert [record.out for record in records] == [(6, 0), (-1, 6)]
 
 

@@ -99,13 +99,17 @@ module bba_im_notch_stage
   assign zero_init.im = {cfg_i.zero_q, SeedShift'(0)};
 
   // ===========================================================================
-  // Prepare: fdiv(p, 2^b), p - fdiv(p, 2^b), the step shift and later takes
+  // Prepare: rnd(p, b), p - rnd(p, b), the step shift and later takes
   // ===========================================================================
   // A restart clears the state at the end of this step, so the prediction and
   // the |a|^2 average that this step reads are masked here.
   typedef logic signed [ShiftWidth+1:0] step_sum_t;
+  typedef logic signed [AccWidth:0] rounding_t;
 
   acc_value_t                   predict_used;
+  rounding_t                    rounding_half;
+  rounding_t                    rounding_re;
+  rounding_t                    rounding_im;
   acc_value_t                   shifted;
   acc_value_t                   pole;
   logic       [AccAvgWidth-1:0] avg_a_used;
@@ -119,8 +123,12 @@ module bba_im_notch_stage
   assign predict_used = restart_i ? '0 : predict_q;
   assign avg_a_used = restart_i ? '0 : avg_a_q;
 
-  assign shifted.re = predict_used.re >>> cfg_i.width;
-  assign shifted.im = predict_used.im >>> cfg_i.width;
+  // p + 2^(b-1) is summed one bit wider, since it can leave the width of p
+  assign rounding_half = rounding_t'(1) <<< (cfg_i.width - WidthFieldWidth'(1));
+  assign rounding_re = rounding_t'(predict_used.re) + rounding_half;
+  assign rounding_im = rounding_t'(predict_used.im) + rounding_half;
+  assign shifted.re = AccWidth'(rounding_re >>> cfg_i.width);
+  assign shifted.im = AccWidth'(rounding_im >>> cfg_i.width);
   assign pole.re = predict_used.re - shifted.re;
   assign pole.im = predict_used.im - shifted.im;
 

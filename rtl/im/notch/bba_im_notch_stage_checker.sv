@@ -15,22 +15,26 @@ module bba_im_notch_stage_checker
     input ratio_result_t ratio_stage_result_i,
 
     // Internal state
-    input logic                        cascade,
-    input logic                        squares_xy,
-    input stage_value_t                x,
-    input logic                        shift,
-    input logic                        power_sum,
-    input logic                        limit,
-    input logic                        decide,
-    input logic                        predict,
-    input logic signed  [  AccWidth:0] a_wide_re,
-    input logic signed  [  AccWidth:0] a_wide_im,
-    input logic signed  [  AccWidth:0] y_wide_re,
-    input logic signed  [  AccWidth:0] y_wide_im,
-    input logic                        engaged_q,
-    input acc_value_t                  later_q,
-    input zero_value_t                 zero_q,
-    input product_sum_t [MultSums-1:0] result_sum
+    input logic                               prepare,
+    input logic         [WidthFieldWidth-1:0] width_b,
+    input logic signed  [         AccWidth:0] rounding_re,
+    input logic signed  [         AccWidth:0] rounding_im,
+    input logic                               cascade,
+    input logic                               squares_xy,
+    input stage_value_t                       x,
+    input logic                               shift,
+    input logic                               power_sum,
+    input logic                               limit,
+    input logic                               decide,
+    input logic                               predict,
+    input logic signed  [         AccWidth:0] a_wide_re,
+    input logic signed  [         AccWidth:0] a_wide_im,
+    input logic signed  [         AccWidth:0] y_wide_re,
+    input logic signed  [         AccWidth:0] y_wide_im,
+    input logic                               engaged_q,
+    input acc_value_t                         later_q,
+    input zero_value_t                        zero_q,
+    input product_sum_t [       MultSums-1:0] result_sum
 );
 
   logic checker_rst_n;
@@ -52,8 +56,15 @@ module bba_im_notch_stage_checker
   endfunction
 
   // ===========================================================================
-  // Widths of a, y, u and p
+  // Widths of rnd(p, b), a, y, u and p
   // ===========================================================================
+  a_take_width :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) prepare |-> fits(
+      rounding_re >>> width_b, AccWidth
+  ) && fits(
+      rounding_im >>> width_b, AccWidth
+  ));
+
   a_a_width :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n) cascade |-> fits(
       a_wide_re, AccWidth
