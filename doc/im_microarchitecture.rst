@@ -248,6 +248,12 @@ of p to the filter product.
 Each stage has one two-cycle average unit, which takes Ax, Ay and Aa in
 turn.
 
+The step numbers are derived from the step whose result each one reads and
+from the latencies, so a deeper multiplier moves every later step with it.
+The bound checker stops elaboration when a step would read a register
+before its write or when two slots of a stage come closer than four steps,
+and it tags every product with the stage and step that asked for it.
+
 ==== ========================================================== ==================
 Step Action                                                     Multiplier
 ==== ========================================================== ==================

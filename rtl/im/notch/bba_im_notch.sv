@@ -92,7 +92,7 @@ module bba_im_notch
         .rst_ni               (rst_ni),
         .run_i                (run),
         .step_i               (step),
-        .cfg_i                (cfg[stage]),
+        .notch_stage_cfg_i    (cfg[stage]),
         .blank_i              (sample_q.blank),
         .restart_i            (sample_q.tag.restart.stage[stage]),
         .cascade_stage_x_i    (cascade_x[stage]),
@@ -176,9 +176,27 @@ module bba_im_notch
   // ===========================================================================
   // Snapshot of a window's last sample
   // ===========================================================================
-  // The integer parts of Ax and Ay stay below 2^32, because no stage input
-  // or output reaches 2^16 in magnitude, so the snapshot takes their low 32
-  // bits and needs no saturation. The checker asserts the bound.
+  // The integer parts of Ax and Ay saturate at 2^32 - 1. The stage sizing
+  // keeps them below that bound, which the checker asserts, so simulation
+  // never reaches the saturation.
+  localparam int unsigned WholeWidth = AvgWidth - AvgFracWidth;
+
+  function automatic logic [CountWidth-1:0] average_count(logic [WholeWidth-1:0] whole);
+    logic overflow;
+    overflow = |whole[WholeWidth-1:CountWidth];
+    return whole[CountWidth-1:0] | {CountWidth{overflow}};
+  endfunction
+
+  logic [StageCount-1:0][CountWidth-1:0] count_x;
+  logic [StageCount-1:0][CountWidth-1:0] count_y;
+
+  always_comb begin
+    for (int unsigned stage = 0; stage < StageCount; stage++) begin
+      count_x[stage] = average_count(stage_notch_state[stage].avg_x[AvgWidth-1:AvgFracWidth]);
+      count_y[stage] = average_count(stage_notch_state[stage].avg_y[AvgWidth-1:AvgFracWidth]);
+    end
+  end
+
   stage_snapshot_t [StageCount-1:0] snapshot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,8 +208,8 @@ module bba_im_notch
         snapshot_q[stage].zero_q  <= stage_notch_state[stage].zero.im;
         snapshot_q[stage].mode    <= cfg[stage].mode;
         snapshot_q[stage].engaged <= stage_notch_state[stage].engaged;
-        snapshot_q[stage].avg_x   <= stage_notch_state[stage].avg_x[AvgFracWidth+:CountWidth];
-        snapshot_q[stage].avg_y   <= stage_notch_state[stage].avg_y[AvgFracWidth+:CountWidth];
+        snapshot_q[stage].avg_x   <= count_x[stage];
+        snapshot_q[stage].avg_y   <= count_y[stage];
       end
     end
   end

@@ -10,11 +10,11 @@ module bba_im_notch_average
 ) (
     input logic clk_i,
 
-    input  logic                       start_i,
-    input  logic [          Width-1:0] average_i,
-    input  logic [    SquareWidth-1:0] power_i,
-    input  logic [ShiftFieldWidth-1:0] shift_i,
-    output logic [          Width-1:0] average_o
+    input  logic                       stage_average_start_i,
+    input  logic [          Width-1:0] stage_average_old_i,
+    input  logic [    SquareWidth-1:0] stage_average_power_i,
+    input  logic [ShiftFieldWidth-1:0] stage_average_shift_i,
+    output logic [          Width-1:0] average_stage_new_o
 );
 
   localparam int unsigned LowWidth = Width / 2;
@@ -32,10 +32,10 @@ module bba_im_notch_average
   logic [Width-1:0] low_mask;
   logic             carry_in;
 
-  assign gain     = Width'(power_i) << (ShiftFieldWidth'(AvgFracWidth) - shift_i);
-  assign decay    = ~(average_i >> shift_i);
-  assign low_mask = ~({Width{1'b1}} << shift_i);
-  assign carry_in = (average_i & low_mask) == '0;
+  assign gain     = Width'(stage_average_power_i) << (ShiftFieldWidth'(AvgFracWidth) - stage_average_shift_i);
+  assign decay = ~(stage_average_old_i >> stage_average_shift_i);
+  assign low_mask = ~({Width{1'b1}} << stage_average_shift_i);
+  assign carry_in = (stage_average_old_i & low_mask) == '0;
 
   // ===========================================================================
   // Low half
@@ -47,14 +47,14 @@ module bba_im_notch_average
   logic [  HighWidth-1:0] gain_high_q;
   logic [  HighWidth-1:0] decay_high_q;
 
-  assign low_sum = LowSumWidth'(average_i[LowWidth-1:0]) + LowSumWidth'(gain[LowWidth-1:0])
+  assign low_sum = LowSumWidth'(stage_average_old_i[LowWidth-1:0]) + LowSumWidth'(gain[LowWidth-1:0])
       + LowSumWidth'(decay[LowWidth-1:0]) + LowSumWidth'(carry_in);
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (stage_average_start_i) begin
       low_q          <= low_sum[LowWidth-1:0];
       carry_q        <= low_sum[LowSumWidth-1:LowWidth];
-      average_high_q <= average_i[Width-1:LowWidth];
+      average_high_q <= stage_average_old_i[Width-1:LowWidth];
       gain_high_q    <= gain[Width-1:LowWidth];
       decay_high_q   <= decay[Width-1:LowWidth];
     end
@@ -65,7 +65,7 @@ module bba_im_notch_average
   // ===========================================================================
   logic [HighWidth-1:0] high_sum;
 
-  assign high_sum  = average_high_q + gain_high_q + decay_high_q + HighWidth'(carry_q);
-  assign average_o = {high_sum, low_q};
+  assign high_sum = average_high_q + gain_high_q + decay_high_q + HighWidth'(carry_q);
+  assign average_stage_new_o = {high_sum, low_q};
 
 endmodule

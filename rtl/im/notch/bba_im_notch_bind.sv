@@ -18,6 +18,18 @@ bind bba_im_notch bba_im_notch_checker u_notch_checker (
     .mult_stage_result(mult_stage_result),
     .ratio_stage_result(ratio_stage_result),
     .stage_notch_state(stage_notch_state),
+    .stage_shift({
+      gen_stage[3].u_stage.shift,
+      gen_stage[2].u_stage.shift,
+      gen_stage[1].u_stage.shift,
+      gen_stage[0].u_stage.shift
+    }),
+    .stage_power_sum({
+      gen_stage[3].u_stage.power_sum,
+      gen_stage[2].u_stage.power_sum,
+      gen_stage[1].u_stage.power_sum,
+      gen_stage[0].u_stage.power_sum
+    }),
     .stage_predict({
       gen_stage[3].u_stage.predict,
       gen_stage[2].u_stage.predict,
@@ -45,7 +57,7 @@ bind bba_im_notch_stage bba_im_notch_stage_checker u_stage_checker (
     .mult_stage_result_i (mult_stage_result_i),
     .ratio_stage_result_i(ratio_stage_result_i),
     .prepare             (prepare),
-    .width_b             (cfg_i.width),
+    .width_b             (notch_stage_cfg_i.width),
     .rounding_re         (rounding_re),
     .rounding_im         (rounding_im),
     .cascade             (cascade),

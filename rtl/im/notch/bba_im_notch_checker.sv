@@ -28,9 +28,11 @@ module bba_im_notch_checker
     input mult_result_t                    mult_stage_result,
     input ratio_result_t                   ratio_stage_result,
     input stage_state_t   [StageCount-1:0] stage_notch_state,
+    input logic           [StageCount-1:0] stage_shift,
+    input logic           [StageCount-1:0] stage_power_sum,
+    input logic           [StageCount-1:0] stage_limit,
     input logic           [StageCount-1:0] stage_predict,
-    input logic           [StageCount-1:0] stage_decide,
-    input logic           [StageCount-1:0] stage_limit
+    input logic           [StageCount-1:0] stage_decide
 );
 
   logic                  checker_rst_n;
@@ -60,6 +62,35 @@ module bba_im_notch_checker
   initial begin
     a_schedule_fits :
     assert (StepPredict + StageCount <= SweepCycles && StepDecide + StageCount <= SweepCycles);
+  end
+
+  // Step order at elaboration. A result is read exactly its latency after the
+  // step that asks for it, every other read comes after the write it needs,
+  // and the multiplier slots of a stage sit at least StageCount steps apart.
+  if (StepShift != StepAdapt + MultLatency || StepPowerSum != StepSquaresXy + MultLatency
+      || StepLimit != StepSquaresZa + MultLatency || StepPredict != StepFilter + MultLatency
+      || StepDecide != StepRatio + RatioLatency)
+  begin : gen_product_steps
+    $error("notch schedule: a product is read off its latency");
+  end
+  if (StepAverageXDone != StepAverageX + AverageLatency
+      || StepAverageYDone != StepAverageY + AverageLatency
+      || StepAccumulateDone != StepAccumulate + AverageLatency)
+  begin : gen_average_steps
+    $error("notch schedule: an average is written off its latency");
+  end
+  if (StepCascade <= StepPrepare || StepAdapt <= StepCascade || StepSquaresXy <= StepCascade
+      || StepCandidate <= StepShift || StepSquaresZa <= StepCandidate
+      || StepAverageX <= StepPowerSum || StepAverageY <= StepAverageX
+      || StepAccumulate <= StepAverageY || StepAccumulate <= StepLimit
+      || StepRatio <= StepAverageYDone || StepFilter <= StepLimit)
+  begin : gen_step_order
+    $error("notch schedule: a step reads a register before its write");
+  end
+  if (StepSquaresXy < StepAdapt + StageCount || StepSquaresZa < StepSquaresXy + StageCount
+      || StepFilter < StepSquaresZa + StageCount)
+  begin : gen_slot_spacing
+    $error("notch schedule: multiplier slots of a stage closer than StageCount");
   end
 
   a_mult_one_owner :
@@ -96,6 +127,82 @@ module bba_im_notch_checker
   a_ratio_latency :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
       (ratio_valid != '0) |-> ##RatioLatency ratio_stage_result.valid);
+
+  // ===========================================================================
+  // Result owners
+  // ===========================================================================
+  // Every request is tagged with its stage and step, and the tag follows the
+  // product, so each step that takes a product can check that it is its own.
+  localparam int unsigned OwnerWidth = $clog2(StageCount);
+
+  typedef struct packed {
+    logic                  valid;
+    logic [OwnerWidth-1:0] stage;
+    logic [SlotWidth-1:0]  step;
+  } owner_tag_t;
+
+  owner_tag_t                    mult_issue;
+  owner_tag_t                    ratio_issue;
+  owner_tag_t [ MultLatency-1:0] mult_tag_q;
+  owner_tag_t [RatioLatency-1:0] ratio_tag_q;
+
+  always_comb begin
+    mult_issue  = '0;
+    ratio_issue = '0;
+    for (int unsigned stage = 0; stage < StageCount; stage++) begin
+      if (mult_valid[stage]) begin
+        mult_issue.valid = 1'b1;
+        mult_issue.stage = OwnerWidth'(stage);
+        mult_issue.step  = phase_q - SlotWidth'(stage);
+      end
+      if (ratio_valid[stage]) begin
+        ratio_issue.valid = 1'b1;
+        ratio_issue.stage = OwnerWidth'(stage);
+        ratio_issue.step  = phase_q - SlotWidth'(stage);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge checker_rst_n) begin
+    if (!checker_rst_n) begin
+      mult_tag_q  <= '0;
+      ratio_tag_q <= '0;
+    end else begin
+      mult_tag_q  <= {mult_tag_q[MultLatency-2:0], mult_issue};
+      ratio_tag_q <= {ratio_tag_q[RatioLatency-2:0], ratio_issue};
+    end
+  end
+
+  function automatic logic owned(owner_tag_t tag, int unsigned stage, int unsigned step);
+    return tag.valid && (tag.stage == OwnerWidth'(stage)) && (tag.step == SlotWidth'(step));
+  endfunction
+
+  for (genvar stage = 0; stage < StageCount; stage++) begin : gen_result_owner
+    a_shift_own_product :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n) stage_shift[stage] |-> owned(
+        mult_tag_q[MultLatency-1], stage, StepAdapt
+    ));
+
+    a_power_sum_own_product :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n) stage_power_sum[stage] |-> owned(
+        mult_tag_q[MultLatency-1], stage, StepSquaresXy
+    ));
+
+    a_limit_own_product :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n) stage_limit[stage] |-> owned(
+        mult_tag_q[MultLatency-1], stage, StepSquaresZa
+    ));
+
+    a_predict_own_product :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n) stage_predict[stage] |-> owned(
+        mult_tag_q[MultLatency-1], stage, StepFilter
+    ));
+
+    a_decide_own_ratio :
+    assert property (@(posedge clk_i) disable iff (!checker_rst_n) stage_decide[stage] |-> owned(
+        ratio_tag_q[RatioLatency-1], stage, StepRatio
+    ));
+  end
 
   // ===========================================================================
   // Entry and exit

@@ -14,25 +14,28 @@ package bba_im_notch_pkg;
   localparam int unsigned LastPhase = SweepCycles - 1;
   localparam int unsigned MultLatency = 3;
   localparam int unsigned RatioLatency = 4;
+  localparam int unsigned AverageLatency = 1;
 
+  // Each step follows the step whose result it reads. The four multiplier
+  // slots of a stage sit StageCount steps apart, so the stages interleave.
   localparam int unsigned StepPrepare = 1;
-  localparam int unsigned StepCascade = 2;
-  localparam int unsigned StepAdapt = 3;
+  localparam int unsigned StepCascade = StepPrepare + 1;
+  localparam int unsigned StepAdapt = StepCascade + 1;
   localparam int unsigned StepShift = StepAdapt + MultLatency;
-  localparam int unsigned StepSquaresXy = 7;
-  localparam int unsigned StepCandidate = 7;
+  localparam int unsigned StepCandidate = StepShift + 1;
+  localparam int unsigned StepSquaresXy = StepAdapt + StageCount;
   localparam int unsigned StepPowerSum = StepSquaresXy + MultLatency;
-  localparam int unsigned StepAverageX = 11;
-  localparam int unsigned StepSquaresZa = 11;
-  localparam int unsigned StepAverageY = 12;
-  localparam int unsigned StepAverageXDone = 12;
-  localparam int unsigned StepAverageYDone = 13;
-  localparam int unsigned StepRatio = 14;
-  localparam int unsigned StepLimit = StepSquaresZa + MultLatency;
-  localparam int unsigned StepFilter = 15;
-  localparam int unsigned StepAccumulate = 15;
-  localparam int unsigned StepAccumulateDone = 16;
+  localparam int unsigned StepAverageX = StepPowerSum + 1;
+  localparam int unsigned StepAverageXDone = StepAverageX + AverageLatency;
+  localparam int unsigned StepAverageY = StepAverageX + 1;
+  localparam int unsigned StepAverageYDone = StepAverageY + AverageLatency;
+  localparam int unsigned StepRatio = StepAverageYDone + 1;
   localparam int unsigned StepDecide = StepRatio + RatioLatency;
+  localparam int unsigned StepSquaresZa = StepSquaresXy + StageCount;
+  localparam int unsigned StepLimit = StepSquaresZa + MultLatency;
+  localparam int unsigned StepAccumulate = StepLimit + 1;
+  localparam int unsigned StepAccumulateDone = StepAccumulate + AverageLatency;
+  localparam int unsigned StepFilter = StepSquaresZa + StageCount;
   localparam int unsigned StepPredict = StepFilter + MultLatency;
 
   // ===========================================================================

@@ -11,7 +11,7 @@ module bba_im_notch_stage
 
     input logic                       run_i,
     input logic       [SlotWidth-1:0] step_i,
-    input notch_cfg_t                 cfg_i,
+    input notch_cfg_t                 notch_stage_cfg_i,
     input logic                       blank_i,
     input logic                       restart_i,
 
@@ -75,7 +75,7 @@ module bba_im_notch_stage
   logic update;
   logic init;
 
-  assign active = (cfg_i.mode == ModeOn) || (cfg_i.mode == ModeAuto);
+  assign active = (notch_stage_cfg_i.mode == ModeOn) || (notch_stage_cfg_i.mode == ModeAuto);
   assign update = active && !blank_i;
   assign init   = prepare && (restart_i || !active);
 
@@ -95,8 +95,8 @@ module bba_im_notch_stage
 
   zero_value_t                   zero_init;
 
-  assign zero_init.re = {cfg_i.zero_i, SeedShift'(0)};
-  assign zero_init.im = {cfg_i.zero_q, SeedShift'(0)};
+  assign zero_init.re = {notch_stage_cfg_i.zero_i, SeedShift'(0)};
+  assign zero_init.im = {notch_stage_cfg_i.zero_q, SeedShift'(0)};
 
   // ===========================================================================
   // Prepare: rnd(p, b), p - rnd(p, b), the step shift and later takes
@@ -124,11 +124,11 @@ module bba_im_notch_stage
   assign avg_a_used = restart_i ? '0 : avg_a_q;
 
   // p + 2^(b-1) is summed one bit wider, since it can leave the width of p
-  assign rounding_half = rounding_t'(1) <<< (cfg_i.width - WidthFieldWidth'(1));
+  assign rounding_half = rounding_t'(1) <<< (notch_stage_cfg_i.width - WidthFieldWidth'(1));
   assign rounding_re = rounding_t'(predict_used.re) + rounding_half;
   assign rounding_im = rounding_t'(predict_used.im) + rounding_half;
-  assign shifted.re = AccWidth'(rounding_re >>> cfg_i.width);
-  assign shifted.im = AccWidth'(rounding_im >>> cfg_i.width);
+  assign shifted.re = AccWidth'(rounding_re >>> notch_stage_cfg_i.width);
+  assign shifted.im = AccWidth'(rounding_im >>> notch_stage_cfg_i.width);
   assign pole.re = predict_used.re - shifted.re;
   assign pole.im = predict_used.im - shifted.im;
 
@@ -141,7 +141,7 @@ module bba_im_notch_stage
     end
   end
 
-  assign step_sum = step_sum_t'(lead) + step_sum_t'(cfg_i.step) - step_sum_t'(StepBase);
+  assign step_sum = step_sum_t'(lead) + step_sum_t'(notch_stage_cfg_i.step) - step_sum_t'(StepBase);
 
   always_ff @(posedge clk_i) begin
     if (prepare) begin
@@ -187,7 +187,7 @@ module bba_im_notch_stage
   assign error.re = engaged_q ? y.re - StageWidth'(later_q.re) : y.re;
   assign error.im = engaged_q ? y.im - StageWidth'(later_q.im) : y.im;
 
-  assign pass_y = (cfg_i.mode == ModeOn) || ((cfg_i.mode == ModeAuto) && engaged_q);
+  assign pass_y = (notch_stage_cfg_i.mode == ModeOn) || ((notch_stage_cfg_i.mode == ModeAuto) && engaged_q);
 
   // Earlier stages read the take before this stage's own prepare step, so it
   // is formed from the restart-masked prediction and the engagement held
@@ -391,12 +391,12 @@ module bba_im_notch_stage
       .Width      (AccAvgWidth),
       .SquareWidth(AccPowerWidth)
   ) u_average (
-      .clk_i    (clk_i),
-      .start_i  (average_start),
-      .average_i(average_old),
-      .power_i  (average_power),
-      .shift_i  (cfg_i.average),
-      .average_o(average_new)
+      .clk_i                (clk_i),
+      .stage_average_start_i(average_start),
+      .stage_average_old_i  (average_old),
+      .stage_average_power_i(average_power),
+      .stage_average_shift_i(notch_stage_cfg_i.average),
+      .average_stage_new_o  (average_new)
   );
 
   // ===========================================================================
@@ -409,7 +409,7 @@ module bba_im_notch_stage
   logic                 engaged_next;
 
   assign warm_next   = (warm_q >= WarmMax) ? WarmMax : warm_q + WarmWidth'(1);
-  assign warm_needed = WarmWidth'(4) << cfg_i.average;
+  assign warm_needed = WarmWidth'(4) << notch_stage_cfg_i.average;
 
   always_comb begin
     stage_ratio_request_o = '0;
@@ -417,7 +417,7 @@ module bba_im_notch_stage
       stage_ratio_request_o.valid = 1'b1;
       stage_ratio_request_o.avg_x = avg_x_q;
       stage_ratio_request_o.avg_y = avg_y_q;
-      stage_ratio_request_o.ratio = engaged_q ? cfg_i.release_ratio : cfg_i.engage;
+      stage_ratio_request_o.ratio = engaged_q ? notch_stage_cfg_i.release_ratio : notch_stage_cfg_i.engage;
     end
   end
 
