@@ -228,7 +228,7 @@ reserved.
 Register            Bits    Field             Reset     Meaning
 =================== ======= ================= ========= ====================================
 ``ID``              31:16   ``BLOCK``         0xBBA2    block identifier
-``ID``              7:0     ``VERSION``       0x01      design version
+``ID``              7:0     ``VERSION``       0x10      design version
 ``STATUS``          0       ``BANK``          0         current setting bank
 ``STATUS``          1       ``LOCKOUT``       0         a ``COMMIT`` now would be refused
 ``STATUS``          2       ``SUSPENDED``     0         last output sample was in a suspension

@@ -62,7 +62,7 @@
  * Identification
  * ============================================================================ */
 #define BBA_IM_ID_BLOCK                 0xBBA2u
-#define BBA_IM_ID_VERSION               0x01u
+#define BBA_IM_ID_VERSION               0x10u
 
 /* ============================================================================
  * STATUS

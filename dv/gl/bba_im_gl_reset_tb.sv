@@ -36,7 +36,7 @@ module bba_im_gl_reset_tb #(
   // ID register
   localparam logic [ApbAddrWidth-1:0] IdAddress = 10'h000;
   localparam logic [15:0] IdBlock = 16'hBBA2;
-  localparam logic [7:0] IdVersion = 8'h01;
+  localparam logic [7:0] IdVersion = 8'h10;
   localparam logic [ApbDataWidth-1:0] IdValue = {IdBlock, 8'h00, IdVersion};
 
   // Registers read after the ID, with their reset values

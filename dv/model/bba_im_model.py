@@ -130,7 +130,7 @@ def mon_avg_y(k):
     return MON_STAGE_BASE + MON_STAGE_STRIDE * k + 16
 
 
-ID_VALUE = (0xBBA2 << 16) | 0x01
+ID_VALUE = (0xBBA2 << 16) | 0x10
 
 # status and interrupt bits
 STATUS_BANK = 1 << 0

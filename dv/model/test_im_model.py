@@ -256,7 +256,7 @@ def test_restart_loads_seed_and_off_stage_holds_it():
 # =============================================================================
 def test_reset_values_and_id():
     bench = Bench()
-    assert bench.read(im.ID) == 0xBBA2_0001
+    assert bench.read(im.ID) == 0xBBA2_0010
     assert bench.read(im.BLANK_CTRL) == BLANK_CTRL_RESET
     assert bench.read(im.BLANK_THRESHOLD) == 0x0800
     assert bench.read(im.BLANK_POST) == 32
@@ -367,7 +367,7 @@ def test_reads_of_unmapped_refused_with_zero_data():
     assert model.apb(0, False, 0x01C) == (0, True)
     assert model.apb(2, False, 0x002) == (0, True)
     assert model.apb(4, False, 0x3FC) == (0, True)
-    assert model.apb(6, False, im.ID) == (0xBBA2_0001, False)
+    assert model.apb(6, False, im.ID) == (0xBBA2_0010, False)
 
 
 def test_write_without_strobes_is_not_refused():

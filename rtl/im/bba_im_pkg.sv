@@ -106,7 +106,7 @@ package bba_im_pkg;
   localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
   localparam int unsigned ApbProtWidth = 3;
   localparam logic [15:0] BlockId = 16'hBBA2;
-  localparam logic [7:0] Version = 8'h01;
+  localparam logic [7:0] Version = 8'h10;
   localparam int unsigned IrqCount = 9;
 
   // ===========================================================================
