@@ -400,8 +400,9 @@ built, entered the same way.
      - lesser
      - The subtracted term is rnd(p, b), rounded to nearest, in a, in y and
        in the take that each stage exports for the bank's output.
-       The two-tone loss is then 0.11 to 0.29 dB and the one-tone loss
-       at most 0.23 dB on the model, and the run above loses 0.12 dB.
+       The two-tone loss is then -0.02 to 0.34 dB over six seeds and both
+       orders of every pair, the one-tone loss at most 0.23 dB on the model,
+       and the run above loses 0.12 dB.
      - ``make model-targets-im``, ``test_im_heavy_tone.two_tones``,
        ``test_im_model.test_stage_first_samples_by_hand``
 

@@ -391,18 +391,20 @@ AGC                   within 0.5 dB after 73,728 samples after ``model-targets-i
                       12.03 and 12.00 dB, bound 2^18
 ===================== ======================================== ========================== ======
 
-The two-tone loss depends on the seed, because a residual tone costs as
-much as the code's spectrum at its frequency, so the pairs of the target
-were also run on the model at full size with seeds 3 to 8, in both orders.
-Both tones are about 56 dB down at the last stage, and two fixed notches on
-the tones cost at most 0.12 dB. The subtracted term rnd(p, b) is rounded to
+The two-tone loss depends on the seed, because a residual tone costs as much
+as the code's spectrum at its frequency, so the pairs of the target were
+also run on the model at full size with seeds 3 to 8, in both orders. Every
+one of these 48 runs meets the target, with losses of -0.02 to 0.34 dB, both
+stages engaged for good by sample 3,099 and zeros within 0.21 kHz. Both
+tones are about 56 dB down at the last stage, and two fixed notches on the
+tones cost at most 0.12 dB. The subtracted term rnd(p, b) is rounded to
 nearest, so an engaged stage leaves no DC offset at the bank's output. With
 the term rounded down, every engaged stage added about 0.5 LSB to each part,
 which after the carrier is removed falls on the strongest lines of the
 code's spectrum. In the run at -2.5 and +1.25 MHz with seed 8 over 16 ms the
 loss is 0.12 dB, against 0.97 dB with the term rounded down and 0.14 dB on
-the float model. With the term rounded down the 48 runs lost 0.08 to
-1.11 dB.
+the float model. With the term rounded down the 48 runs lost 0.08 to 1.11
+dB.
 
 The repeats on the design are listed below with their sizes and results on
 seed 1, on a machine shared with other runs. At the default size the AGC
