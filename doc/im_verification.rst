@@ -220,14 +220,14 @@ other runs. Seed 2 passes as well.
 ============ ===== ======== ==================================================
 Module       Tests Run time Measured
 ============ ===== ======== ==================================================
-tone         4     90 s     engaged after sample 1,023, the tone 61 dB down,
-                            zero within 25 Hz, no engagement with no tone
+tone         4     90 s     engaged after sample 1,023, the tone 60.6 to
+                            61.4 dB down, no engagement with no tone
 tones        2     73 s     all stages engaged after sample 1,023, zeros
-                            within 78 Hz, tones 50 to 58 dB down and within
-                            0.2 dB of the notch responses
-pulses       3     68 s     tone at least 44 dB down after every run (float
-                            stage 42 dB, 12 dB if fed zeros), 100.00% of the
-                            pulse energy blanked
+                            within 81 Hz, tones 50 to 58 dB down and within
+                            0.3 dB of the notch responses
+pulses       3     68 s     tone at least 41.7 dB down after every run
+                            (float stage 41.8 dB, 12 dB if fed zeros),
+                            100.00% of the pulse energy blanked
 blanker      6     82 s     3.6% exceeding at T = 4 and f = 4 (float blanker
                             the same), suspension of 256 samples, MON_FLOOR
                             130 for a noise power of 128
@@ -251,7 +251,11 @@ extremes     4     61 s     a run of 5,032 samples at entry under l = 16 with
 The heavy sizes were run on the model alone, with the same checks, and give
 the figures below. The heavy sizes of the tone, tones and pulses modules were
 also run on the design, in 44, 14 and 11 minutes, bit-exact with the model
-and so with the same figures.
+and so with the same figures. The table dates from the design before the
+rounded subtracted term of the notch stages, and the two-tone row from the
+design before that rounding but after the stages took the bank's output.
+The tone and two-tone figures of the current design are given under
+Performance targets.
 
 ============================================== ==============================
 Figure                                         Heavy-size result
@@ -521,18 +525,19 @@ Results
 The line and branch figures of the run in ``make ci`` on a clean clone are
 listed below by unit. No line or branch is excluded.
 
-=========================== =================== ===============
-Unit                        Lines               Branches
-=========================== =================== ===============
-ingress                     45/45               22/22
-pulse blanker               114/114             49/49
-notch bank                  322/322             141/141
-requantizer and AGC         179/179             99/99
-monitor                     61/61               18/18
-control and registers       267/267             72/72
-FIFO and reset synchronizer 23/23               19/19
-total                       1,011/1,011 (100%)  420/420 (100%)
-=========================== =================== ===============
+============================= =================== ===============
+Unit                          Lines               Branches
+============================= =================== ===============
+ingress                       45/45               22/22
+pulse blanker                 132/132             57/57
+notch bank                    335/335             149/149
+requantizer and AGC           175/175             99/99
+monitor                       61/61               18/18
+control and registers         254/254             66/66
+FIFO, reset synchronizer and  30/30               21/21
+APB package
+total                         1,032/1,032 (100%)  432/432 (100%)
+============================= =================== ===============
 
 The run takes every module of ``make test-im`` but the target repeats, the
 mutants module included. The mutants module
@@ -638,7 +643,8 @@ AUTO a stage must engage before the job starts and the report must show a
 detection with its peak in cell (100, 13). With the stages OFF no stage may
 engage and the report must not show a detection in that cell.
 
-The results of seed 1 are listed below. Seed 2 gives the same reports. The
+The results of seed 1 are listed below. Seed 2 gave the same reports on the
+design before the rounded subtracted term of the notch stages. The
 value of the signal cell comes from the model's final map, since the report
 carries only the peak, the second peak and the peak's neighborhood.
 
@@ -646,7 +652,7 @@ carries only the peak, the second peak and the peak's neighborhood.
 Stages   First        Peak cell  Peak   Floor Detect Crossings Signal cell
          engagement
 ======== ============ ========== ====== ===== ====== ========= ===========
-AUTO     sample 1,023 (100, 13)  9,836  753   1      9         9,836
+AUTO     sample 1,023 (100, 13)  2,856  215   1      9         2,856
 OFF      none         (305, 10)  2,762  447   1      16        294
 ======== ============ ========== ====== ===== ====== ========= ===========
 

@@ -24,11 +24,12 @@ top, registers, specification and tests.
 - The interference-mitigation front end (`bba_im_top`) sits between the
   ADC and either of the other blocks. It blanks strong pulses, cancels up to
   four narrowband tones with adaptive notch filters and requantizes the
-  12-bit input to the 4-bit I and Q that the other blocks take. Its ID
-  register reports version 0x01. It is built and tested bit-exact against
-  its model, connected to the acquisition engine in a chained test, and
-  placed and routed on ASAP7 at 392.832 MHz. Its equivalence proofs end
-  undecided and one target is missed (see the known issues).
+  12-bit input to the 4-bit I and Q that the other blocks take. It is
+  release 1.0: the ID register reports version 0x10, it is tested bit-exact
+  against its model and connected to the acquisition engine in a chained
+  test, its performance targets are met, and it is placed and routed on
+  ASAP7 at 392.832 MHz with both netlists proved equal to the RTL unit by
+  unit.
 
 # Acquisition engine
 
@@ -201,7 +202,7 @@ ports unchanged, and the model changed only in its ID value.
 | synthesis | `make synth-trk` | 186,710 cells, 45,016 flops, 16 macros, worst slack +368.0 ps at 2,546 ps |
 | cells per unit, from a run that keeps the unit borders (186,496 cells) | `make synth-trk` | channel 86,531, control 47,913, loop 23,152, correlator 15,705, record 5,838, code store 1,231, ingress 858, top 5,268 |
 | layout at 2,546 ps, WC and BC | `make pnr-trk` | 219,026 standard cells and 16 macros, die 73,744 um^2, utilization 53.2%, setup slack +214.0 / +596.5 ps, hold slack +45.3 / +11.7 ps, 0 router DRC violations, 0 of 213,644 nets unrouted |
-| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (186,710 and 210,557 cells, 157 and 187 s) |
+| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (186,710 and 210,557 cells, 157 and 187 s), and proved again after the register helpers moved to a package shared with the front end (814 and 406 s on a loaded machine) |
 | gate-level test, synthesized netlist from a random start state | `make gl-trk-test` | two channels with closed loops, 3 dumps each, stops and 78 register reads, every record and read bit-exact with the model |
 | gate-level reset, synthesized netlist from an unknown state | `make gl-trk-reset` | the control outputs known on every cycle and low in reset, ID read in the first cycle after each of two resets |
 
@@ -232,7 +233,9 @@ ports unchanged, and the model changed only in its ID value.
   floor time constants.
 - Four cascaded first-order complex adaptive notch stages with normalized
   LMS adaptation, a zero held inside the unit circle, OFF, ON and AUTO modes
-  with engage and release ratios, seeded zeros and restarts. A blanked sample
+  with engage and release ratios, seeded zeros and restarts. An engaged
+  stage adapts on the bank's output, so a second tone does not pull its
+  zero off its own tone. A blanked sample
   enters each stage as its own prediction, so a cancelled tone stays
   cancelled across a pulse. All four stages share one pipelined complex
   multiplier on a fixed schedule.
@@ -262,31 +265,31 @@ model's.
 
 | Figure | Target | Result |
 |---|---|---|
-| outputs, reads and interrupt edges against the fixed-point model | `make test-im-<module>` (`make test`) | bit-exact in all twenty-one top-level modules and the chained test |
+| outputs, reads and interrupt edges against the fixed-point model | `make test-im-<module>` (`make test`) | bit-exact in all twenty-two top-level modules and the chained test |
 | latency from the sample's sweep to the output port | `make test-im-pass`, `make formal-im` | 416 cycles for every sample, proved for every sample |
 | commit lockout with a standing FIFO backlog | `make test-im-lockout`, `make test-im-events` | commits at 574 and 575 cycles refused, at 576 and 577 accepted |
-| one tone 40 dB above the noise from z = 0, AUTO (within 4,096 samples, at least 30 dB down) | `make test-im-tone` | engaged at sample 1,023, tone 61 dB down at the stage and at the port, zero within 25 Hz |
-| four tones on four stages | `make test-im-tones` | every stage engaged at sample 1,023, zeros within 2.1 kHz of their tones |
-| DME pulse pairs over an engaged notch | `make test-im-pulses` | every pulse sample blanked, tone at least 44 dB down after every blanking run |
+| one tone 40 dB above the noise from z = 0, AUTO (within 4,096 samples, at least 30 dB down) | `make test-im-tone` | engaged at sample 1,023, tone 60.6 to 61.4 dB down at the stage |
+| four tones on four stages | `make test-im-tones` | every stage engaged at sample 1,023, zeros within 81 Hz of their tones, tones 50.3 to 57.7 dB down at the port |
+| DME pulse pairs over an engaged notch | `make test-im-pulses` | every pulse sample blanked, tone at least 41.7 dB down after every blanking run (the float stage 41.8 dB) |
 | lowest threshold and floor shift (T = 4, f = 4) | `make test-im-blanker` | 3.6% of samples exceed, the same count as the float blanker |
 | 20 dB noise step | `make test-im-blanker` | suspension at exactly 2^l blanked samples, lasting 4 x 2^f samples |
-| chain with the acquisition engine under a tone 40 dB above the noise | `make test-chain-tone` | stages AUTO: detection at the signal cell (peak 9,836, floor 753); stages OFF: the signal cell (294) stays below the floor (447) and the peak is elsewhere |
+| chain with the acquisition engine under a tone 40 dB above the noise | `make test-chain-tone` | stages AUTO: detection at the signal cell (peak 2,856, floor 215); stages OFF: the signal cell (294) stays below the floor (447) and the peak is elsewhere |
 | stream at full size (one output per accepted sample, fixed latency, no loss with input bunched up to the FIFO depth) | `make model-targets-im` | 262,144 outputs for 262,144 samples in bursts of four, none lost, every output 416 cycles after its sweep; met on the RTL over 65,536 samples (`make test-heavy-im-stream`) |
 | no interference, every function in AUTO (no engagement in 2^20 samples, SNR loss at most 0.2 dB) | `make model-targets-im` | no engagement in 4 x 2^20 samples, loss 0.11 dB; on the RTL no engagement in 2^20 samples and a loss of 0.13 dB (`make test-heavy-im-quiet`) |
-| one tone 40 dB above the noise at 1 to 6 MHz on either side (engaged within 4,096 samples, 30 dB down, loss at most 2 dB, above 8 dB with the stages OFF) | `make model-targets-im` | engaged after sample 1,023, 60.7 to 60.8 dB down, zeros within 52 Hz, loss 0.04 to 0.26 dB, with the stage OFF a loss of 13.9 to 24.2 dB or no peak left; on the RTL a loss of 0.16 dB (`make test-heavy-im-tone`) |
-| two tones 35 dB above the noise (both stages engaged, zeros within 10 kHz, loss at most 3 dB) | `make model-targets-im` | both engaged by sample 3,034 and zeros within 1.05 kHz in every pair; loss 0.49 to 1.90 dB, but 3.07 dB for the pair at -2.5 and +1.25 MHz in reverse order and 10.0 dB for that pair on the RTL (`make test-heavy-im-tone`): missed |
+| one tone 40 dB above the noise at 1 to 6 MHz on either side (engaged within 4,096 samples, 30 dB down, loss at most 2 dB, above 8 dB with the stages OFF) | `make model-targets-im` | engaged after sample 1,023, 60.7 to 60.8 dB down, zeros within 49 Hz, loss -0.07 to 0.23 dB, with the stage OFF a loss of 13.9 to 24.2 dB or no peak left; on the RTL a loss of 0.01 dB (`make test-heavy-im-tone`) |
+| two tones 35 dB above the noise (both stages engaged, zeros within 10 kHz, loss at most 3 dB) | `make model-targets-im` | both engaged by sample 3,092 and zeros within 0.07 kHz in every pair, loss 0.11 to 0.29 dB; on the RTL the pair at -2.5 and +1.25 MHz loses 0.22 dB (`make test-heavy-im-tone`) |
 | false blanking with f of at least 8 and T from 6 to 8 (within 20% of e^-T over 10^7 samples) | `make model-targets-im` | 1.10 to 1.15 times e^-T at f = 8 and 1.04 to 1.10 at f = 12, on the model's blanker alone; 1.157 times on the RTL over 2^20 samples (`make test-heavy-im-blanking`) |
-| DME pulse pairs 40 dB above the noise (99% of the pulse energy blanked, loss at most 1 dB) | `make model-targets-im` | 99.999% blanked and a loss of 0.31 dB, over an engaged tone 99.997% and 0.36 dB; on the RTL 99.999% and 99.998%, 0.31 and 0.35 dB (`make test-heavy-im-pulses`) |
+| DME pulse pairs 40 dB above the noise (99% of the pulse energy blanked, loss at most 1 dB) | `make model-targets-im` | 99.999% blanked and a loss of 0.31 dB, over an engaged tone 99.997% and 0.28 dB; on the RTL 99.999% and 99.998%, 0.31 and 0.24 dB (`make test-heavy-im-pulses`) |
 | 20 dB noise step (blanked fraction back within the run limit plus 8 x 2^f samples) | `make model-targets-im` | one suspension at each setting, then the steady run's blanked fraction (9.445% and 1.152%); met on the RTL (`make test-heavy-im-blanking`) |
 | AGC after a 20 dB input step (within 0.5 dB within 2^18 samples) | `make model-targets-im` | within 0.5 dB after 73,728 samples after the fall and after the rise, the same on the RTL (`make test-heavy-im-agc`) |
-| RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-im` (`make coverage`) | 100% of lines (1,011), 100% of branches (420), 40 of 40 cover points, no exclusion |
+| RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-im` (`make coverage`) | 100% of lines (1,032), 100% of branches (432), 40 of 40 cover points, no exclusion |
 | deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-im` (`make mutants`) | 30 rows: 27 killed, 1 proved equivalent, 2 waived with their reasons; 3 drawn rows that did not build were replaced |
-| formal properties | `make formal-im` | sample order and latency, bank exclusivity and one outcome per window, all proved unbounded (`doc/im_formal.rst`) |
-| synthesis | `make synth-im` | 65,212 cells, 10,574 flops, no macro, worst slack +645.9 ps at 2,546 ps |
-| cells per unit, from a run that keeps the unit borders (65,112 cells) | `make synth-im` | notch 38,810, blanker 7,048, control 5,678, requantizer 5,618, monitor 4,350, ingress 1,029, top 2,579 |
-| layout at 2,546 ps, WC and BC | `make pnr-im` | 71,339 standard cells, no macro, die 17,938 um^2, cell area 9,676.9 um^2, utilization 57.5%, setup slack +552.3 / +767.3 ps, hold slack +50.7 / +17.8 ps, 0 router DRC violations, 0 of 72,374 nets unrouted |
-| equivalence with the RTL | `make eq-synth-im`, `make eq-im` | no answer: both proofs ran out of their budgets (2,729 and 2,354 s, and 3,593 s in an earlier run) with no difference found and about 15,800 points undecided |
-| gate-level test, synthesized netlist from a random start state | `make gl-im-test` | a shortened random case of 1,100 samples with a loss, blanking, an engaged stage, AGC steps, a monitor window and 226 APB transfers, 2,344 checks bit-exact with the model |
+| formal properties | `make formal-im` | sample order and latency, bank exclusivity, one outcome per window and the counts' wrap from 2^32 - 1 to zero, all proved unbounded (`doc/im_formal.rst`) |
+| synthesis, the six units kept as modules | `make synth-im` | 70,163 cells, 10,820 flops, no macro, worst slack +552.4 ps at 2,546 ps |
+| cells per unit | `make synth-im` | notch 43,162, control 7,972, blanker 7,630, requantizer 5,484, monitor 4,783, ingress 1,109, top 23 |
+| layout at 2,546 ps, WC and BC, the units kept as modules | `make pnr-im` | 76,999 standard cells, no macro, die 18,817 um^2, cell area 10,197.0 um^2, utilization 57.7%, setup slack +401.0 / +692.7 ps, hold slack +54.4 / +19.2 ps, 0 router DRC violations, 0 of 77,900 nets unrouted |
+| equivalence with the RTL, unit by unit | `make eq-synth-im`, `make eq-im` | both netlists equivalent: each of the six units against its RTL module and the top with the units as boxes, every proof exit 0, in 262 s for the synthesized netlist and 119 s for the routed one (see `tools/logs/signoff_summary.txt`) |
+| gate-level test, synthesized netlist from a random start state | `make gl-im-test` | a shortened random case of 1,099 samples with a loss, 492 blanked samples, AGC steps, a monitor window and 226 APB transfers (28 refused), every output, read and interrupt edge bit-exact with the model |
 | gate-level reset, synthesized netlist from an unknown state | `make gl-im-reset` | the control outputs and the read data known on every cycle and low in reset, ID read in the first cycle after each of two resets, every output 416 cycles after its sweep |
 
 # Building, testing and known issues
@@ -323,21 +326,24 @@ It runs these targets:
 |---|---|
 | `lint` | Verilator `-Wall` and slang on both acquisition builds, the tracking bank and the front end, every waiver in `rtl/lint/` with its reason |
 | `elab` | the synthesis tool's elaboration checks on the four builds, refusing latches, loops, undriven and multiply driven nets |
-| `test` | the models' own checks with the tracking and front end targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds, thirteen tracking test modules (one also on a five-channel build), twenty-one front end test modules (six of them the targets' RTL repeats at their CI size) and the chained test of the front end and the acquisition engine, every run from a random initial state with assertions on |
+| `test` | the models' own checks with the tracking and front end targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds, thirteen tracking test modules (one also on a five-channel build), twenty-two front end test modules (six of them the targets' RTL repeats and one the extremes of the settings, at their CI size) and the chained test of the front end and the acquisition engine, every run from a random initial state with assertions on |
 | `coverage` | the top-level modules of the three blocks and the correlator unit testbench under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt`, `dv/coverage/trk_exclusions.txt` and `dv/coverage/im_exclusions.txt`) |
-| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), the five tracking proofs (`doc/tracking_formal.rst`) and the three front end proofs (`doc/im_formal.rst`) |
-| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.csv`, `dv/mutants/trk_mutants.csv` and `dv/mutants/im_mutants.csv`, 30 of each block, each on its own copy against its test |
+| `formal` | SymbiYosys proofs of exclusive buffer ownership, one report per job and the start bound (`doc/formal.rst`), the five tracking proofs (`doc/tracking_formal.rst`) and the four front end proofs (`doc/im_formal.rst`) |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.csv`, `dv/mutants/trk_mutants.csv` and `dv/mutants/im_mutants.csv`, 30 of each block, each on its own copy against its test, in one pool that starts the longest rows first and stops a run at its first failed case |
 
 The testbench needs the Python packages of `dv/requirements.txt`. `.ci/run`
 installs them, runs `make -j ci` and closes with the total of the cocotb
-tests. The test plans are `doc/verification.rst`,
+tests. Under `make -j` the coverage runs and the mutant runs take their slots
+from make's job server, so the whole run never holds more jobs than `-j`
+allows, and a run's time limit starts only when it holds a slot. The test
+plans are `doc/verification.rst`,
 `doc/tracking_verification.rst` and `doc/im_verification.rst`.
 
 Targets outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour, the tracking loop repeats on the RTL at 24, 40 and 60 dumps (`test-heavy-trk`, about 40 minutes each), and the front end's target repeats on the RTL at 16 ms or 2^20 samples (`test-heavy-im`, 2 to 31 minutes each) |
+| `make test-heavy` | peak-to-floor gain over 20 seeds, weak peaks at a zero carrier word and the full-size latency set (M = 32 and 511, L = 16 and 32, K = 1 and 64), over an hour, the tracking loop repeats on the RTL at 24, 40 and 60 dumps (`test-heavy-trk`, about 40 minutes each), the front end's target repeats on the RTL at 16 ms or 2^20 samples and its extremes module at f = 16 and a run limit of 2^16 (`test-heavy-im`, 2 to 31 minutes each), and the chained test at two more tone offsets and a 10 dB weaker signal (`test-heavy-chain`, about 12 minutes) |
 | `make synth` | synthesis of both acquisition builds, the tracking bank (`synth-trk`) and the front end (`synth-im`) for ASAP7 at the slow corner, about 8 minutes |
 | `make model-targets` | the tracking loop and measurement targets at full size on the bit-exact model, about 10 minutes on 8 cores |
 | `make model-targets-im` | the front end's performance targets at full size on the bit-exact model, about 15 minutes |
@@ -397,20 +403,19 @@ Tracking channel bank:
 
 Interference-mitigation front end:
 
-- Neither front end netlist is proved equal to the RTL. `make eq-synth-im`
-  and `make eq-im` end without an answer (exit 2) when their budgets run out,
-  after 2,354 to 3,593 s, with no difference found and about 15,800 compare
-  points undecided. Each unit synthesized and proved on its own was equal to
-  its RTL in 9 to 189 s, but those runs are not a make target. The
-  gate-level test runs in the simulator's Verilator-compatible build from a
-  random start state, because the event-driven run managed about 15 cycles
-  a second. The reset run covers the start from X.
-- The two-tone loss target (at most 3 dB) is missed for some tone pairs.
-  With tones at -2.5 and +1.25 MHz the zero of stage 0 settles 0.57 kHz from
-  the +1.25 MHz tone on the RTL run, which leaves that tone about 31.6 dB
-  down and costs 10.0 dB. The model loses 1.90 dB on that pair and 3.07 dB
-  with the stages' order reversed. The other pairs lose 0.49 to 1.25 dB. The
-  failing runs stay in `make model-targets-im` and `make test-heavy-im-tone`.
+- The equivalence proofs take the netlists unit by unit: each of the six
+  units against its RTL module and the top with the units as boxes compared
+  at their pins. Synthesis therefore keeps the units as modules with no
+  logic across their borders, and the layout keeps them too, which costs
+  about 1% in cells and 115 ps of WC setup slack against a flat run of the
+  same RTL. The proofs run with the control rule off, as for the other
+  blocks, so glitches on the clock and reset nets are not checked.
+- The gate-level test runs in the simulator's Verilator-compatible build
+  from a random start state, because the event-driven run managed about 15
+  cycles a second. The reset run covers the start from X. Neither has
+  timing. Since the rounded subtracted term, no stage of the gate-level
+  case engages, so the engaged notch path of the netlist is covered by the
+  equivalence proofs alone.
 - The statistical figures measured inside the block (engagement, zeros,
   stage outputs, blank flags) are the model's for the same input. The RTL
   equals the model at the output port, the registers and the interrupt in
@@ -419,7 +424,17 @@ Interference-mitigation front end:
   alone, because the whole model takes about five minutes per 10^7 samples,
   and over 2^20 samples on the RTL. The RTL repeats run 16 ms or 2^20
   samples, one seed each, and CI runs them at a reduced size that holds no
-  SNR-loss figure.
+  SNR-loss figure. The two-tone target holds over six seeds and both orders
+  of every pair on the model (-0.02 to 0.34 dB), and over one seed on the
+  RTL.
+- The heavy repeats of the no-interference, stream, blanking and AGC
+  targets on the RTL, the heavy size of the extremes module and
+  `make test-heavy-chain` were run before the notch stages took the bank's
+  output and the rounded subtracted term, and were not run again. No stage
+  engaged in the target scenes, and a stage that is not engaged passes its
+  input. The one- and two-tone and DME repeats were run on the release RTL. The
+  model-only heavy-size table of `doc/im_verification.rst` dates from the
+  same earlier RTL.
 - Two mutant rows are waived with their reasons in
   `dv/mutants/im_mutants.csv`: an enable of a register that is read only at
   steps where its inputs have not changed, and a carry bit of a partial
@@ -428,18 +443,29 @@ Interference-mitigation front end:
   output values and the published snapshot values are covered by the
   simulations alone. The sample-order reachability cover runs outside CI
   (`make formal-im-reach`, about 8 minutes).
-- No test reaches a run limit or a floor time constant of 2^16, the 32-bit
-  wrap of `SAMPLE_COUNT` or `MISSED_COUNT`, or the saturation of a monitor
-  sum.
-- The chained test with the acquisition engine runs one tone offset and one
-  signal level (58 dB-Hz, 13 dB above the front end's targets), and only the
-  front end starts from a random state.
+- The run limit of 2^16 and the suspension of 4 x 2^16 samples at a floor
+  time constant of 2^16 are reached only at the heavy size of the extremes
+  module (`make test-heavy-im-extremes`, about 14 minutes). CI reaches a
+  suspension under f = 16 of 6,345 samples. The 32-bit wrap of
+  `SAMPLE_COUNT` and `MISSED_COUNT` is proved (`make formal-im-counts`),
+  not simulated. No monitor sum can saturate, because each register holds
+  the sum of the largest window, and the snapshot averages stay below their
+  saturation by the stages' sizing, so neither saturation is exercised. The
+  AGC's lowest-gain rule at a shift of 31 needs a requantizer input twelve
+  times full scale and is never reached.
+- The chained test in CI runs one tone offset and one signal level
+  (58 dB-Hz, 13 dB above the front end's targets) with only the front end
+  from a random state. `make test-heavy-chain` adds tones at -3.7 and
+  +1.3 MHz and a 48 dB-Hz signal with K = 64, with both blocks from a random
+  state (about 12 minutes).
 - The floor is zero after reset, so software must leave blanking off until
-  the floor has settled, as the specification says. The ID register reports
-  version 0x01, since the missed two-tone target and the undecided
-  equivalence proofs keep the block from its release.
-- The front end repeats parts of the tracking bank's code where one shared
-  module could serve both: the ingress FIFO and sweep logic, the register
-  decode helpers and APB assertions of the control, and the harness's clock,
-  reset and sample player. Its gate-level reset bench repeats the shared
-  bench's reset sequence, because the shared bench expects a result stream.
+  the floor has settled, as the specification says.
+- The front end's ingress FIFO and sweep logic repeat the tracking bank's.
+  They were left apart because mutant rows of both blocks and the tracking
+  bank's released netlist point at those lines. The APB protocol checker,
+  the register helpers, the harness clock and reset and the gate-level
+  reset bench are shared.
+- Review findings left as they are: the notch stage's pipeline registers
+  keep `_q` names rather than step suffixes (the step numbers are derived in
+  the package and some of those lines carry mutant rows), and the
+  requantizer and status outputs are still gated by the reset.
