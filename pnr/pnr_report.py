@@ -123,7 +123,7 @@ def main():
     parser = argparse.ArgumentParser(description="Check a finished layout against its sign-off figures.")
     for option in ("--label", "--flow-dir", "--platform", "--design", "--variant"):
         parser.add_argument(option, required=True)
-    parser.add_argument("--period", type=float, default=2546.0, help="clock period, in the platform's time unit")
+    parser.add_argument("--period", type=float, default=2545.6, help="clock period, in the platform's time unit")
     args = parser.parse_args()
 
     reports, logs = (Path(args.flow_dir, folder, args.platform, args.design, args.variant) for folder in ("reports", "logs"))

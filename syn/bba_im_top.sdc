@@ -5,8 +5,9 @@
 # =============================================================================
 # Clock
 # =============================================================================
-# Times are in ps and loads in fF, as in the ASAP7 libraries
-set clock_period 2546.0
+# Times are in ps and loads in fF, as in the ASAP7 libraries. 392.832 MHz
+# is 2,545.62 ps, taken 0.02 ps short.
+set clock_period 2545.6
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
@@ -19,12 +20,13 @@ set_clock_uncertainty -hold  10.0 [get_clocks clk]
 # =============================================================================
 # The ADC stream, APB and interrupt all run on the core clock. Logic outside
 # the block takes 30% of the period on each side of a port. The minimum
-# delays hold the fastest outside clock-to-output on inputs and the
-# receiver's hold time on outputs.
+# input delay holds the fastest outside clock-to-output. The minimum output
+# delay is minus the receiver's hold time, so an output holds that long
+# after the edge.
 set input_delay_max  [expr {0.30 * $clock_period}]
 set input_delay_min  50.0
 set output_delay_max [expr {0.30 * $clock_period}]
-set output_delay_min 20.0
+set output_delay_min -20.0
 
 set input_ports [all_inputs -no_clocks]
 

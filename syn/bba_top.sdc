@@ -5,8 +5,9 @@
 # =============================================================================
 # Clock
 # =============================================================================
-# Times are in ps and loads in fF, the units of the ASAP7 cell libraries
-set clock_period 2546.0
+# Times are in ps and loads in fF, the units of the ASAP7 cell libraries.
+# 392.832 MHz is 2,545.62 ps, taken 0.02 ps short.
+set clock_period 2545.6
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
@@ -20,12 +21,13 @@ set_clock_uncertainty -hold  10.0 [get_clocks clk]
 # =============================================================================
 # Every port shares the core clock. The block is given 70% of the period on
 # each side of a port, and the rest belongs to the logic outside it. The
-# minimum delays are the hold budget: the driver's shortest clock-to-output
-# on inputs and the receiver's hold time on outputs.
+# minimum input delay is the driver's shortest clock-to-output. An output
+# must hold for the receiver's hold time after the edge, which is a minimum
+# output delay of minus that time.
 set input_delay_max  [expr {0.30 * $clock_period}]
 set input_delay_min  50.0
 set output_delay_max [expr {0.30 * $clock_period}]
-set output_delay_min 20.0
+set output_delay_min -20.0
 
 set input_ports [all_inputs -no_clocks]
 
