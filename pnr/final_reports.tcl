@@ -46,3 +46,53 @@ puts $report [format "nets %d unrouted %d connected %d" $signal_nets \
   $unrouted_nets [design_is_routed -verbose]]
 
 close $report
+
+# =============================================================================
+# Port timing
+# =============================================================================
+# Times in each port's worst path, measured from the clock edge at the clock
+# port: the latest and earliest change of an output, and the latest and
+# earliest arrival that an input allows. Two blocks on one clock connect port
+# to port when the driver's output window lies inside the receiver's input
+# window, less the wire between them.
+proc port_base {port} {
+  regsub {\[[0-9]+\]$} [get_name $port] {} base
+  return $base
+}
+
+proc path_time {side ports scene edge} {
+  set option [expr {$side eq "input" ? "-from" : "-to"}]
+  set paths [find_timing_paths $option $ports -path_delay $edge -scene $scene \
+    -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return ""
+  }
+  set path [lindex $paths 0]
+  set points [get_property $path points]
+  set slack [get_property $path slack]
+  if {$side eq "output"} {
+    return [get_property [lindex $points end] arrival]
+  }
+  set arrival [get_property [lindex $points 0] arrival]
+  return [expr {$edge eq "max" ? $arrival + $slack : $arrival - $slack}]
+}
+
+set report [open $::env(REPORTS_DIR)/6_ports.rpt w]
+set buses {}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  dict lappend buses [port_base $port] $port
+}
+foreach corner $::env(CORNERS) {
+  dict for {base ports} $buses {
+    set side [get_property [lindex $ports 0] direction]
+    set latest [path_time $side $ports $corner max]
+    set earliest [path_time $side $ports $corner min]
+    if {$latest eq "" || $earliest eq ""} {
+      puts $report [format "port %s %s corner %s untimed" $base $side $corner]
+    } else {
+      puts $report [format "port %s %s corner %s latest %.3f earliest %.3f" \
+        $base $side $corner $latest $earliest]
+    }
+  }
+}
+close $report

@@ -29,6 +29,7 @@ FINISH_LINES = {
 CLOCK_LINE = re.compile(rf"^clock (\S+) period {NUMBER}$")
 CORNER_LINE = re.compile(rf"^corner (\S+) (setup|hold) worst {NUMBER} total {NUMBER}$")
 NETS_LINE = re.compile(r"^nets (\d+) unrouted (\d+) connected ([01])$")
+PORT_LINE = re.compile(rf"^port (\S+) (input|output) corner (\S+) (?:latest {NUMBER} earliest {NUMBER}|untimed)$")
 DRC_TYPE = re.compile(r"^violation type: \S.*$")
 DRC_DETAIL = re.compile(r"^\s+(srcs:.*|bbox = \(.+\) - \(.+\) on Layer \S+)$")
 
@@ -93,6 +94,20 @@ def read_corners(path):
     return clocks, slacks, nets
 
 
+def read_ports(path):
+    ports = {}
+    for number, line in enumerate(lines_of(path), 1):
+        match = PORT_LINE.match(line)
+        if not match:
+            fail(path, number, line)
+        times = None if match[4] is None else (float(match[4]), float(match[5]))
+        ports.setdefault((match[1], match[2]), {})[match[3]] = times
+    missing = [name for (name, _), corners in ports.items() if set(corners) != set(CORNERS)]
+    if not ports or missing:
+        raise ReportError(f"{path}: no ports, or ports without every corner: {', '.join(missing)}")
+    return ports
+
+
 def read_drc(path):
     count = 0
     for number, line in enumerate(lines_of(path), 1):
@@ -132,6 +147,7 @@ def main():
             raise ReportError(f"no time unit known for platform {args.platform}")
         finish = read_finish(reports / "6_finish.rpt")
         clocks, slacks, (nets, unrouted, connected) = read_corners(reports / "6_corners.rpt")
+        ports = read_ports(reports / "6_ports.rpt")
         drc = read_drc(reports / "5_route_drc.rpt")
         (drc_metric,) = read_metrics(logs / "5_2_route.json", [DRC_METRIC])
         cells, macros, area, utilization = read_metrics(logs / "6_report.json", DESIGN_METRICS)
@@ -169,6 +185,14 @@ def main():
     print(f"  {'Figure':32} {'Value':>14} {'Target':>10}  Result")
     for name, value, target, passed in rows:
         print(f"  {name:32} {value:>14} {target:>10}  {'' if passed is None else 'pass' if passed else 'FAIL'}")
+
+    # Port windows, for a direct connection between two blocks
+    print(f"  Port timing ({unit} from the clock edge): latest and earliest output change or allowed input arrival")
+    print(f"  {'Port':24} {'Side':7}" + "".join(f" {corner + ' latest':>10} {corner + ' earliest':>12}" for corner in CORNERS))
+    for (name, side), corners in ports.items():
+        times = "".join(f" {'untimed':>10} {'':>12}" if corners[corner] is None else
+                        f" {corners[corner][0]:>10.1f} {corners[corner][1]:>12.1f}" for corner in CORNERS)
+        print(f"  {name:24} {side:7}{times}")
     failed = [name for name, _, _, passed in rows if passed is False]
     print(f"{args.label}: {'FAIL: ' + ', '.join(failed) if failed else 'PASS'}")
     return 1 if failed else 0
