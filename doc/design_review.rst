@@ -30,7 +30,7 @@ test that covers it.
      - hang or corruption
      - The start rule is applied on every sample with a signed 32-bit
        difference, a job that cannot start on its sample is LATE, and
-       timestamps are at most 2^31 - 1 samples ahead.
+       timestamps are at most 2^31 - 8 samples ahead.
      - ``test_bba_control.timestamp_inside_previous_dwell``,
        ``test_bba_jobctl`` (counter wrap)
    * - 2

@@ -79,7 +79,9 @@ A reset clears every register, the job queue, the job records, the result
 FIFO, the sample counter and the report sequence number. Jobs in flight are
 lost without reports. The contents of the replica RAM are kept, but the code
 slot registers are cleared, so software must program every slot again before
-it submits a job.
+it submits a job. A reset that asserts while a replica word is being written
+can leave that word and the other word of its pair (words 2 i and 2 i + 1 of
+the slot) undefined, and every other word is kept.
 
 Sample stream
 =============
@@ -87,7 +89,9 @@ Sample stream
 A sample is taken on every cycle with ``sample_valid_i`` high. The nominal rate
 is one sample every 24 cycles. Samples may come closer together for a while,
 because a four-entry input FIFO absorbs jitter, but their long-term rate must
-not exceed one per 24 cycles.
+not exceed one per 24 cycles. The engine takes the oldest sample from the FIFO
+in the first cycle that is after its arrival and at least 24 cycles after the
+previous take.
 
 Every accepted sample increments the 32-bit sample counter, which wraps. A
 sample's index is the counter value before that increment, so the first sample
@@ -120,8 +124,8 @@ A refused write changes nothing. Read data of an error transfer is zero.
 
 Writes to read-only registers are ignored without an error. ``pstrb_i``
 selects the bytes written in every read-write register and in the replica RAM
-window. Write-only command registers (``JOB_SUBMIT``, ``ABORT``) act on any
-write, whatever the strobes.
+window, and the bytes cleared in ``STATUS``. Write-only command registers
+(``JOB_SUBMIT``, ``ABORT``) act on any write, whatever the strobes.
 
 Register map
 ------------
@@ -314,7 +318,9 @@ The start rule is applied to the job at the head of the queue on each sample
 that leaves the input FIFO, at most one job decision per sample. The head job
 can start on a sample when its window has been preloaded (at most 256 cycles
 after it reached the head) and the previous job has taken its last sample
-before this one.
+before this one. A job reaches the head when the job ahead of it starts, ends
+LATE or is aborted, so a timed job that reaches the head less than 256 cycles
+before its sample can end LATE.
 
 - An immediate job starts on the first sample on which it can start.
 - A timed job starts on the sample whose index equals its timestamp. If that
@@ -322,7 +328,9 @@ before this one.
   difference of sample index minus timestamp is positive when the job is
   considered, the job does not run and gets a LATE report.
 
-Timestamps may be at most 2^31 - 1 samples ahead of the sample counter.
+Timestamps may be at most 2^31 - 8 samples ahead of the sample counter,
+because a sample still waiting in the input FIFO is up to four numbers behind
+it unless a later sample was lost.
 Consecutive jobs run back to back: when the next job is immediate and
 preloaded, or timed for the sample after the previous job's last one, it takes
 that sample, and no sample is lost between dwells.
@@ -333,11 +341,11 @@ dumps of M samples each.
 Abort
 -----
 
-A write to ``ABORT`` with ``ALL`` = 0 ends the job whose tag equals ``TAG`` if
-that job is queued or is still taking samples. A job takes samples until its
-last sample leaves the input FIFO, and a job whose last sample has left
-reports normally. The write acts on samples that leave the FIFO from the
-third cycle after its access phase on. When no such job exists,
+A write to ``ABORT`` with ``ALL`` = 0 ends the oldest job whose tag equals
+``TAG`` among those that are queued or still taking samples. A job takes
+samples until its last sample leaves the input FIFO, and a job whose last
+sample has left reports normally. The write acts on samples that leave the
+FIFO from the third cycle after its access phase on. When no such job exists,
 ``ABORT_MISSED`` is set.
 A write with ``ALL`` = 1 ends the running job and every queued job. Each ended
 job gets an ABORTED report in its turn.
