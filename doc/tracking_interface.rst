@@ -76,7 +76,9 @@ A reset clears every register, the input FIFO, the sample counter, every
 channel, the dump queue, the loop state, the record FIFO and the loop
 profiles. Records in flight are lost. The contents of the code store are
 kept, but the slot registers are cleared, so software must program every slot
-again before it starts a channel.
+again before it starts a channel. A reset that asserts while a code store word
+is being written can leave the eight words of its row (words 8 i to 8 i + 7 of
+the slot) undefined, and every other word is kept.
 
 Sample stream
 =============
@@ -106,7 +108,8 @@ the first cycle in which ``pready_o`` can be high. A sample taken in cycle t
 can leave the FIFO at a sweep that starts in cycle t + 1 or later, and a
 sample arriving in cycle t is lost when the FIFO holds four samples at the
 start of cycle t. A sample therefore waits at most 24 cycles in an empty
-FIFO.
+FIFO. The sweep that starts in cycle S takes its sample at the end of cycle
+S - 1, but that sample still counts as held at the start of cycle S.
 
 APB4 interface
 ==============
@@ -372,10 +375,11 @@ A write of ``CH_COMMAND`` with ``STOP`` stops a PENDING or RUNNING channel.
 With C the sample count of the access phase, the channel still processes
 every sample numbered below C, but none at or after C. Samples below C that
 are still in the input FIFO are therefore processed. The channel writes its
-STOPPED entry in its cycle of the first sweep that either carries a sample
-whose number n satisfies n - C >= 0, or carries no sample and starts with a
-sample count S that satisfies S - C >= 0, where S is ``SAMPLE_COUNT`` in the
-first cycle of the sweep. An empty sweep with S below C can
+STOPPED entry in its cycle of the first sweep in which that cycle comes after
+the access phase and which either carries a sample whose number n satisfies
+n - C >= 0, or carries no sample and starts with a sample count S that
+satisfies S - C >= 0, where S is ``SAMPLE_COUNT`` in the first cycle of the
+sweep. An empty sweep with S below C can
 be followed by samples below C, which the channel must still process. Every
 dump before that entry still yields its record. The partial integration is dropped. A
 stop clears a pending aiding commit. The STOPPED record carries C as

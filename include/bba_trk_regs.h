@@ -98,7 +98,7 @@
 
 #define BBA_TRK_COEFF_SHIFT_SHIFT               16u
 #define BBA_TRK_COEFF_SHIFT_MASK                0x003F0000u
-#define BBA_TRK_COEFF_SHIFT_MIN                 16u
+#define BBA_TRK_COEFF_SHIFT_MIN                 0u
 #define BBA_TRK_COEFF_SHIFT_MAX                 63u
 #define BBA_TRK_COEFF_MANTISSA_SHIFT            0u
 #define BBA_TRK_COEFF_MANTISSA_MASK             0x0000FFFFu

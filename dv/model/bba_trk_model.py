@@ -583,7 +583,7 @@ def stopped_record(channel: int, sequence: int, generation: int, tag: int, stop_
 # =============================================================================
 SAMPLE_RATE_HZ = 16.368e6
 MANTISSA_MAX = (1 << 16) - 1
-SHIFT_MIN, SHIFT_MAX = 16, 63
+SHIFT_MIN, SHIFT_MAX = 0, 63
 
 # noise bandwidth over natural frequency, and damping constants
 THIRD_ORDER_BN, THIRD_ORDER_A, THIRD_ORDER_B = 0.7845, 1.1, 2.4

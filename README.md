@@ -396,10 +396,10 @@ Tracking channel bank:
 - Timestamps across the wrap of the sample counter are checked on the model
   only, because the counter counts samples and the block would need 2^32 of
   them.
-- With the plan's coefficient format (16-bit mantissa, shift 0 to 63) the
-  loop gain of one word per discriminator step is the largest, so an FLL pull
-  in from 0.2/T at the tests' 31 us integrations takes about 140 dumps. At
-  T = 1 ms the bandwidths of the plan are in range.
+- The tests' loop profiles use no coefficient shift below 16, so their
+  largest loop gain is one word per discriminator step, and an FLL pull in
+  from 0.2/T at the tests' 31 us integrations takes about 140 dumps. Shifts
+  0 to 15 are accepted by the block but covered by no test.
 
 Interference-mitigation front end:
 
