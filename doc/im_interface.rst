@@ -12,7 +12,10 @@ the acquisition engine or the tracking channel bank. It blanks strong pulses,
 cancels up to four narrowband tones with adaptive notch filters and
 requantizes the cleaned stream to the 4-bit I and Q samples that the other
 two blocks take. Its output port has the form of their sample input, so it
-can feed either of them directly.
+can feed either of them directly. Its output carries no gap mark, so after a
+reset of the front end alone or a lost input sample, software must abort the
+acquisition jobs and restart the tracking channels that take samples across
+the gap.
 
 The block (``bba_im_top``) is used alone. It has its own registers, sample
 counter, statistics and interrupt, and it needs nothing from the other

@@ -460,11 +460,13 @@ Interference-mitigation front end:
   state (about 12 minutes).
 - The floor is zero after reset, so software must leave blanking off until
   the floor has settled, as the specification says.
-- The front end's ingress FIFO and sweep logic repeat the tracking bank's.
-  They were left apart because mutant rows of both blocks and the tracking
-  bank's released netlist point at those lines. The APB protocol checker,
-  the register helpers, the harness clock and reset and the gate-level
-  reset bench are shared.
+- The front end's ingress FIFO and sweep logic repeat the tracking bank's,
+  except that the front end does not count a sweep's own sample as held in
+  the sweep's first cycle, so a sample arriving then with three waiting is
+  kept. They were left apart because mutant rows of both blocks and the
+  tracking bank's released netlist point at those lines. The APB protocol
+  checker, the register helpers, the harness clock and reset and the
+  gate-level reset bench are shared.
 - Review findings left as they are: the notch stage's pipeline registers
   keep `_q` names rather than step suffixes (the step numbers are derived in
   the package and some of those lines carry mutant rows), and the
