@@ -396,10 +396,10 @@ Tracking channel bank:
 - Timestamps across the wrap of the sample counter are checked on the model
   only, because the counter counts samples and the block would need 2^32 of
   them.
-- With the plan's coefficient format (16-bit mantissa, shift 0 to 63) the
-  loop gain of one word per discriminator step is the largest, so an FLL pull
-  in from 0.2/T at the tests' 31 us integrations takes about 140 dumps. At
-  T = 1 ms the bandwidths of the plan are in range.
+- The tests' loop profiles use no coefficient shift below 16, so their
+  largest loop gain is one word per discriminator step, and an FLL pull in
+  from 0.2/T at the tests' 31 us integrations takes about 140 dumps. Shifts
+  0 to 15 are accepted by the block but covered by no test.
 
 Interference-mitigation front end:
 
@@ -460,11 +460,13 @@ Interference-mitigation front end:
   state (about 12 minutes).
 - The floor is zero after reset, so software must leave blanking off until
   the floor has settled, as the specification says.
-- The front end's ingress FIFO and sweep logic repeat the tracking bank's.
-  They were left apart because mutant rows of both blocks and the tracking
-  bank's released netlist point at those lines. The APB protocol checker,
-  the register helpers, the harness clock and reset and the gate-level
-  reset bench are shared.
+- The front end's ingress FIFO and sweep logic repeat the tracking bank's,
+  except that the front end does not count a sweep's own sample as held in
+  the sweep's first cycle, so a sample arriving then with three waiting is
+  kept. They were left apart because mutant rows of both blocks and the
+  tracking bank's released netlist point at those lines. The APB protocol
+  checker, the register helpers, the harness clock and reset and the
+  gate-level reset bench are shared.
 - Review findings left as they are: the notch stage's pipeline registers
   keep `_q` names rather than step suffixes (the step numbers are derived in
   the package and some of those lines carry mutant rows), and the
