@@ -164,47 +164,47 @@ Register fields
 The fields of each register are given below. Reset values are zero except
 where stated.
 
-=================== ======= ================= =================================
-Register            Bits    Field             Description
-=================== ======= ================= =================================
-``ID``              31:16   ``BLOCK``         0xBBA0
-``ID``              15:8    ``VERSION``       0x10, release 1.0 (major in 15:12, minor in 11:8)
-``ID``              2       ``NEIGHBORHOOD``  neighborhood report built
-``ID``              1       ``DOPPLER_RATE``  Doppler-rate aiding built
-``ID``              0       ``SECONDARY``     secondary wipe-off built
+=================== ======= ================== =================================
+Register            Bits    Field              Description
+=================== ======= ================== =================================
+``ID``              31:16   ``BLOCK``          0xBBA0
+``ID``              15:8    ``VERSION``        0x10, release 1.0 (major in 15:12, minor in 11:8)
+``ID``              2       ``NEIGHBORHOOD``   neighborhood report built
+``ID``              1       ``DOPPLER_RATE``   Doppler-rate aiding built
+``ID``              0       ``SECONDARY``      secondary wipe-off built
 ``STATUS``          3       ``INPUT_OVERFLOW`` a sample was lost
-``STATUS``          2       ``ABORT_MISSED``  an abort found no abortable job
-``STATUS``          1       ``JOB_ERROR``     a report with status other than DONE
-``STATUS``          0       ``REPORT``        a report entered the result FIFO
-``IRQ_ENABLE``      3:0     as ``STATUS``     enable of each status bit
-``QUEUE_STATUS``    20:16   ``RECORDS``       job records in use, 0 to 16
-``QUEUE_STATUS``    8       ``RUNNING``       a job is taking samples
-``QUEUE_STATUS``    3:0     ``QUEUED``        jobs waiting to start, 0 to 8
-``SAMPLE_COUNT``    31:0    ``COUNT``         index of the next sample
-``ABORT``           31      ``ALL``           abort every queued job and the running job
-``ABORT``           15:0    ``TAG``           tag of the job to abort
-``JOB_TAG``         15:0    ``TAG``           software tag, copied to the report
-``JOB_MODE``        9       ``SEC_WIPE``      secondary wipe-off at the dump
-``JOB_MODE``        8       ``IMMEDIATE``     start on the first possible sample
-``JOB_MODE``        2:0     ``SLOT``          code slot
-``JOB_DWELL``       24      ``L32``           1: L = 32, 0: L = 16
-``JOB_DWELL``       22:16   ``K``             segments, 1 to 64
-``JOB_DWELL``       8:0     ``M``             samples per dump, 32 to 511
-``JOB_WINDOW``      27:23   ``SEC_INDEX``     secondary chip index
-``JOB_WINDOW``      22:12   ``SEC_POS``       primary chip within the secondary chip
-``JOB_WINDOW``      11      ``HALF``          half-chip
-``JOB_WINDOW``      10:0    ``CHIP``          chip index
-``JOB_CARRIER``     31:0    ``FREQ``          signed, cycles per sample times 2^32
-``JOB_RATE``        23:0    ``RATE``          signed, see section 8.1
-``JOB_CODE_RATE``   31:0    ``RATE``          half-chips per sample times 2^32
-``JOB_THRESHOLD``   23:0    ``MULT``          unsigned, 8 integer and 16 fraction bits
-``JOB_START``       31:0    ``TIME``          sample index of the first sample
-``SLOT_LENGTH``     10:0    ``LENGTH``        code length in chips, 127 to 2,046
-``SLOT_SEC_CODE``   31:0    ``CODE``          secondary chip i in bit i
-``SLOT_SEC_CFG``    26:16   ``CHIP_LENGTH``   S, primary chips per secondary chip, 1 to 2,046
-``SLOT_SEC_CFG``    5:0     ``LENGTH``        secondary code length, 1 to 32
-``REPLICA[s][w]``   31:0    ``CHIPS``         chip 32 w + i of slot s in bit i
-=================== ======= ================= =================================
+``STATUS``          2       ``ABORT_MISSED``   an abort found no abortable job
+``STATUS``          1       ``JOB_ERROR``      a report with status other than DONE
+``STATUS``          0       ``REPORT``         a report entered the result FIFO
+``IRQ_ENABLE``      3:0     as ``STATUS``      enable of each status bit
+``QUEUE_STATUS``    20:16   ``RECORDS``        job records in use, 0 to 16
+``QUEUE_STATUS``    8       ``RUNNING``        a job is taking samples
+``QUEUE_STATUS``    3:0     ``QUEUED``         jobs waiting to start, 0 to 8
+``SAMPLE_COUNT``    31:0    ``COUNT``          index of the next sample
+``ABORT``           31      ``ALL``            abort every queued job and the running job
+``ABORT``           15:0    ``TAG``            tag of the job to abort
+``JOB_TAG``         15:0    ``TAG``            software tag, copied to the report
+``JOB_MODE``        9       ``SEC_WIPE``       secondary wipe-off at the dump
+``JOB_MODE``        8       ``IMMEDIATE``      start on the first possible sample
+``JOB_MODE``        2:0     ``SLOT``           code slot
+``JOB_DWELL``       24      ``L32``            1: L = 32, 0: L = 16
+``JOB_DWELL``       22:16   ``K``              segments, 1 to 64
+``JOB_DWELL``       8:0     ``M``              samples per dump, 32 to 511
+``JOB_WINDOW``      27:23   ``SEC_INDEX``      secondary chip index
+``JOB_WINDOW``      22:12   ``SEC_POS``        primary chip within the secondary chip
+``JOB_WINDOW``      11      ``HALF``           half-chip
+``JOB_WINDOW``      10:0    ``CHIP``           chip index
+``JOB_CARRIER``     31:0    ``FREQ``           signed, cycles per sample times 2^32
+``JOB_RATE``        23:0    ``RATE``           signed, see section 8.1
+``JOB_CODE_RATE``   31:0    ``RATE``           half-chips per sample times 2^32
+``JOB_THRESHOLD``   23:0    ``MULT``           unsigned, 8 integer and 16 fraction bits
+``JOB_START``       31:0    ``TIME``           sample index of the first sample
+``SLOT_LENGTH``     10:0    ``LENGTH``         code length in chips, 127 to 2,046
+``SLOT_SEC_CODE``   31:0    ``CODE``           secondary chip i in bit i
+``SLOT_SEC_CFG``    26:16   ``CHIP_LENGTH``    S, primary chips per secondary chip, 1 to 2,046
+``SLOT_SEC_CFG``    5:0     ``LENGTH``         secondary code length, 1 to 32
+``REPLICA[s][w]``   31:0    ``CHIPS``          chip 32 w + i of slot s in bit i
+=================== ======= ================== =================================
 
 A value of 1 for a replica chip means -1 in the correlation and 0 means +1.
 The same holds for secondary chips. The replica window of a slot has 64 words,
@@ -284,18 +284,18 @@ A job is written into the staging registers and pushed by a write to
 ``JOB_SUBMIT``. The staging registers keep their values, so consecutive jobs
 need only the fields that change.
 
-======================== =============================================
-Field                    Legal values
-======================== =============================================
-M                        32 to 511
-L                        16 or 32
-K                        1 to 64
-M x L                    at most 16,368 (always met, as 511 x 32 = 16,352)
-slot                     0 to 7, with a programmed code length
-window chip              below the slot's code length
+========================= =============================================
+Field                     Legal values
+========================= =============================================
+M                         32 to 511
+L                         16 or 32
+K                         1 to 64
+M x L                     at most 16,368 (always met, as 511 x 32 = 16,352)
+slot                      0 to 7, with a programmed code length
+window chip               below the slot's code length
 window secondary position below the slot's S
-window secondary index   below the slot's secondary length
-======================== =============================================
+window secondary index    below the slot's secondary length
+========================= =============================================
 
 A slot counts as programmed when its code length is 127 to 2,046, its S is 1
 to 2,046 and its secondary length is 1 to 32.
@@ -494,7 +494,7 @@ Block exponent
 --------------
 
 For each hypothesis of a segment, the block exponent e is 11 minus the bit
-length of the largest |d| over both components of its L dumps, where the bit
+length of the largest \|d\| over both components of its L dumps, where the bit
 length of 0 is 0. The dumps are scaled to x_i = d_i x 2^(e + 5), an 18-bit
 signed value for each component.
 
@@ -589,12 +589,12 @@ Check points
 Two internal streams of ``bba_top`` are named for the testbench, which checks
 every cell against the fixed-point model there.
 
-============== ===================== ==========================================
-Signal         Type                  Meaning
-============== ===================== ==========================================
-``power_check`` ``power_cell_t``     each contribution c, with its frame tag
-``final_check`` ``final_cell_t``     each final value f of the final segment
-============== ===================== ==========================================
+=============== ===================== ==========================================
+Signal          Type                  Meaning
+=============== ===================== ==========================================
+``power_check`` ``power_cell_t``      each contribution c, with its frame tag
+``final_check`` ``final_cell_t``      each final value f of the final segment
+=============== ===================== ==========================================
 
 Both are packed structs of ``bba_pkg``, with fields in declaration order from
 the most significant bit. In ``power_check``, ``tag.point`` is the FFT

@@ -24,25 +24,25 @@ contracts between units.
 
 The units and their modules are listed below.
 
-=================== ================================ =========================
-Unit                Modules                          Storage
-=================== ================================ =========================
-Ingress             ``bba_ingress``,                 input FIFO (4 x 40 bits)
+=================== ================================= =========================
+Unit                Modules                           Storage
+=================== ================================= =========================
+Ingress             ``bba_ingress``,                  input FIFO (4 x 40 bits)
                     ``bba_carrier_nco``,
                     ``bba_sine_table``, ``bba_mixer``
-Code window         ``bba_code_window`` and its      replica RAM (256 x 64),
-                    submodules                       two 384-position windows
-Correlator bank     ``bba_correlator``               384 x 2 x 15-bit flops
-Corner turn         ``bba_corner_turn`` and its      2 buffers of 6 macros
-                    submodules                       (256 x 256)
-FFT                 ``bba_fft`` and its stages       delay lines in flops
-Power and detector  ``bba_detector``, ``bba_power``, map in 6 macros
-                    ``bba_nc_accum``, ...            (256 x 256)
-Job sequencer       ``bba_sequencer`` and its        16 job records, result
-                    submodules                       FIFO (32 x 65 bits)
+Code window         ``bba_code_window`` and its       replica RAM (256 x 64),
+                    submodules                        two 384-position windows
+Correlator bank     ``bba_correlator``                384 x 2 x 15-bit flops
+Corner turn         ``bba_corner_turn`` and its       2 buffers of 6 macros
+                    submodules                        (256 x 256)
+FFT                 ``bba_fft`` and its stages        delay lines in flops
+Power and detector  ``bba_detector``, ``bba_power``,  map in 6 macros
+                    ``bba_nc_accum``, ...             (256 x 256)
+Job sequencer       ``bba_sequencer`` and its         16 job records, result
+                    submodules                        FIFO (32 x 65 bits)
 Common              ``bba_ram_sp``, ``bba_fifo``,
                     ``bba_reset_sync``
-=================== ================================ =========================
+=================== ================================= =========================
 
 Common blocks
 =============
