@@ -162,6 +162,10 @@ Test                                        Added check
 ``ready_low_across_jobs``                   TREADY low over eight jobs: one
                                             report each in order, OVERRUN
                                             reports empty, a later job DONE
+``long_hold_seven_jobs``                    TREADY low from reset over seven
+                                            jobs until both buffers hold an
+                                            L = 32 segment: DONE reports in
+                                            order, no assertion fired
 =========================================== ====================================
 
 Control, abort and statistics
