@@ -44,7 +44,6 @@ module bba_top_checker
   localparam int unsigned OutstandingMax = RecordCount + ResultFifoDepth / ReportBeats;
   localparam int unsigned GapWidth = $clog2(CyclesPerSample + 1);
   localparam int unsigned WaitWidth = $clog2(StartBound + 2);
-  localparam int unsigned IdleWidth = $clog2(DrainBound + 1);
 
   localparam logic [ApbAddrWidth-1:0] OffsetJobTag = 12'h020;
   localparam logic [ApbAddrWidth-1:0] OffsetJobSubmit = 12'h044;
@@ -149,26 +148,51 @@ module bba_top_checker
   outstanding_bounded :
   assert property (@(posedge clk_i) disable iff (!checking_q) outstanding <= OutstandingMax);
 
-  // A report is never lost: once nothing is queued or taking samples and the
-  // stream is ready, every job has reported within the report bound
+  // A report is never lost: once nothing is queued or taking samples and no
+  // beat waits, every job has reported within the report bound. After a beat
+  // has waited, the map can still have its own sweep to finish and each
+  // corner-turn buffer a segment that needs a whole pass once the map is
+  // released, so the held bound adds those to the result FIFO drain.
+  localparam int unsigned SweepCycles = HypCount * LMax / bba_detector_pkg::SweepCells;
+  localparam int unsigned HeldDrainBound = ResultFifoDepth + SweepCycles + BufferCount * DrainBound;
+  localparam int unsigned IdleWidth = $clog2(HeldDrainBound + 1);
+
+  logic                 beat_waiting;
+  logic                 held_q;
   logic [IdleWidth-1:0] idle_q;
   logic                 idle;
 
-  assign idle = !sequencer_head.valid && !ingress_sequencer_running && m_axis_tready_i && !submit;
+  assign beat_waiting = m_axis_tvalid_o && !m_axis_tready_i;
+  assign idle = !sequencer_head.valid && !ingress_sequencer_running && !beat_waiting && !submit;
+
+  // Held stream flag, cleared once every job has reported
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (beat_waiting) begin
+      held_q <= 1'b1;
+    end else if (outstanding == '0) begin
+      held_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_q <= '0;
     end else if (!idle) begin
       idle_q <= '0;
-    end else if (idle_q != IdleWidth'(DrainBound)) begin
+    end else if (idle_q != IdleWidth'(HeldDrainBound)) begin
       idle_q <= idle_q + 1'b1;
     end
   end
 
   every_job_reported :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      idle_q != IdleWidth'(DrainBound) || outstanding == '0);
+      held_q || idle_q < IdleWidth'(DrainBound) || outstanding == '0);
+
+  every_job_reported_after_hold :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      idle_q != IdleWidth'(HeldDrainBound) || outstanding == '0);
 
   // ===========================================================================
   // A queued job starts within the start bound
