@@ -120,9 +120,15 @@ waiting) are checked directly by the stream task for 22 cycles, which covers
 the first two reports on the stream. The reach task shows that the watched
 report and a second report do reach the stream within that depth.
 
-Not proved here: that every job is reported eventually (the drain bound is
-checked in simulation only), and the submit check of the register block,
-which is assumed.
+Not proved here: that every job is reported within a bound, and the submit
+check of the register block, which is assumed. ``bba_top_checker`` checks the
+bound in simulation. The count runs while nothing is queued or taking samples
+and no beat waits on the stream. While no beat has waited since the last cycle
+with every job reported, every job must report within 14,064 cycles of count.
+After a beat has waited, each corner-turn buffer can hold a segment that needs
+a whole pass once the map is released, so the bound is then 28,928 cycles. It
+is the sum of the result FIFO drain (32), the map's own sweep (768) and one
+14,064-cycle bound for each buffer.
 
 Start bound
 ===========
