@@ -9,10 +9,10 @@ Acquisition engine
 
 The acquisition engine's plan was reviewed before design work by reviewers
 who had only the requirements and the plan, and a second reading of the plan
-added four more cases. One later change of the fixed-point definition, found
-by the tests, is entered the same way. Each finding below gives the failing
-case, its severity, the fix that is now part of the specification and the
-test that covers it.
+added four more cases. Later changes are entered the same way: one of the
+fixed-point definition found by the tests, and rows 16 and 17, found in the
+released design. Each finding below gives the failing case, its severity,
+the fix that is now part of the specification and the test that covers it.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -140,6 +140,28 @@ test that covers it.
      - Ties round up on even job samples and down on odd ones.
      - ``test_bba_corners.weak_half_bin_zero_carrier``,
        ``test_bba_gain.weak_peaks_static_carrier``
+   * - 16
+     - A reset asserted while a replica write waits behind the fetches clears
+       the fetch request before the write state, so the macro enable rises
+       while its address moves toward slot 0, row 0. The merge word can land
+       in a row of another slot, and a later job correlates against a wrong
+       code with no status to show it.
+     - data corruption
+     - The macro's address and write data come only from flops without an
+       asynchronous reset, and both enables are gated by one flop that the
+       reset clears, so a reset assertion can change only the enables.
+     - ``make lint-ram-pins`` (fails on any asynchronously reset flop or
+       reset path in the cone of the address or write data)
+   * - 17
+     - After a long hold of TREADY both corner-turn buffers hold a finished
+       segment that needs a whole pass once the map is released, so the
+       checker's report bound of 14,064 idle cycles fires although every
+       report is right.
+     - false failure
+     - The report bound applies while no beat has waited since the last
+       time every job had reported. After a wait the bound adds the map's
+       sweep and one report bound per buffer.
+     - ``test_bba_stream.long_hold_seven_jobs``
 
 Checks that held
 ----------------
@@ -157,7 +179,7 @@ The plan of the tracking channel bank was reviewed before design work by a
 reviewer who had only the requirements and the plan. Findings TR-1 to TR-5
 below come from that review. The rows after them are changes of the
 specification that the model, the proofs and the tests found while the block
-was built, entered the same way.
+was built, and TR-12, found in the released design, entered the same way.
 
 .. list-table:: Tracking bank findings
    :header-rows: 1
@@ -268,6 +290,16 @@ was built, entered the same way.
        n satisfies n - C >= 0, with or without a sample.
      - ``test_trk_corners.stop_during_empty_sweep``,
        ``make formal-trk-samples``
+   * - TR-12
+     - A reset asserted while a code store write waits for a cycle without a
+       fetch clears the fetch valid and the access registers at slightly
+       different times, so the macro can write the merge row at a partly
+       cleared address, a row of another slot.
+     - data corruption
+     - The macro's address and write data come only from flops without an
+       asynchronous reset, and its enables are gated by a flop that the
+       reset clears, so a reset assertion can change only the enables.
+     - ``make lint-ram-pins``
 
 Checks that held
 ----------------
