@@ -223,8 +223,10 @@ package bba_trk_pkg;
   // ===========================================================================
   // Channel pipeline and code store
   // ===========================================================================
+  // select is valid again, from a flop without asynchronous reset
   typedef struct packed {
     logic                 valid;
+    logic                 select;
     logic [SlotWidth-1:0] slot;
     logic [ChipWidth-1:0] chip;
   } fetch_req_t;

@@ -132,6 +132,19 @@ module bba_trk_channel_fetch
     end
   end
 
+  // This copy of fetch_valid_q selects the code store macro address. It has no
+  // asynchronous reset, because clearing it between edges would move the
+  // address under a write.
+  logic fetch_select_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fetch_select_q <= 1'b0;
+    end else begin
+      fetch_select_q <= issue;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       fetch_slot_q    <= next_slot;
@@ -141,7 +154,12 @@ module bba_trk_channel_fetch
     end
   end
 
-  assign channel_store_fetch_o = '{valid: fetch_valid_q, slot: fetch_slot_q, chip: fetch_chip_q};
+  assign channel_store_fetch_o = '{
+          valid: fetch_valid_q,
+          select: fetch_select_q,
+          slot: fetch_slot_q,
+          chip: fetch_chip_q
+      };
 
   // ===========================================================================
   // Response tracking

@@ -44,9 +44,13 @@ module bba_trk_code_store
   store_row_t                          ram_rdata_words;
 
   access_state_e                       access_state_q;
+  access_state_e                       access_state_copy_q;
   access_state_e                       access_state_next;
+  logic                                access_write_q;
   logic                                access_read_issue;
   logic                                access_write_issue;
+  logic                                macro_read;
+  logic                                macro_write;
   logic          [ StoreAddrWidth-1:0] access_row;
   logic          [WordSelectWidth-1:0] access_word_select;
 
@@ -62,9 +66,15 @@ module bba_trk_code_store
   assign access_read_issue = (access_state_q == AccessIdle) && access.valid && !fetch.valid;
   assign access_write_issue = (access_state_q == AccessWrite) && !fetch.valid;
 
-  assign ram_req = fetch.valid || access_read_issue || access_write_issue;
-  assign ram_write = access_write_issue;
-  assign ram_addr = fetch.valid ? {fetch.slot, fetch.chip[ChipWidth-1:RowChipWidth]} : access_row;
+  // A reset between edges may only drop the enables, so the address, data and
+  // select come from flops without reset. Each enable term is one flop that
+  // the reset clears, gated by flops without reset.
+  assign macro_read = access.valid && (access_state_copy_q == AccessIdle) && !fetch.select;
+  assign macro_write = access_write_q && !fetch.select;
+
+  assign ram_req = fetch.valid || macro_read || macro_write;
+  assign ram_write = macro_write;
+  assign ram_addr = fetch.select ? {fetch.slot, fetch.chip[ChipWidth-1:RowChipWidth]} : access_row;
 
   bba_ram_sp #(
       .Depth(StoreDepth),
@@ -145,8 +155,21 @@ module bba_trk_code_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_state_q <= AccessIdle;
+      access_write_q <= 1'b0;
     end else begin
       access_state_q <= access_state_next;
+      access_write_q <= access_state_next == AccessWrite;
+    end
+  end
+
+  // This copy of the state gates the macro read enable. It has no
+  // asynchronous reset, because a reset back to idle could raise the enable
+  // between edges.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      access_state_copy_q <= AccessIdle;
+    end else begin
+      access_state_copy_q <= access_state_next;
     end
   end
 

@@ -245,9 +245,11 @@ module bba_trk_control
   // ===========================================================================
   // Code store window
   // ===========================================================================
-  code_access_t code_access_q;
-  logic         code_issue;
-  logic         code_answer;
+  code_access_t                          code_access_q;
+  logic         [         SlotWidth-1:0] code_slot_q;
+  logic         [CodeWordIndexWidth-1:0] code_word_q;
+  logic                                  code_issue;
+  logic                                  code_answer;
 
   assign code_issue  = rst_ni && apb_access && code_wait && !code_pending_q;
   assign code_answer = code_pending_q && store_control_ready_i;
@@ -267,10 +269,21 @@ module bba_trk_control
       code_access_q <= '0;
     end else if (code_issue) begin
       code_access_q.write <= pwrite_i;
-      code_access_q.slot  <= apb_decode.slot;
-      code_access_q.word  <= apb_decode.code_word;
       code_access_q.wdata <= pwdata_i;
       code_access_q.strb  <= pstrb_i;
+    end
+  end
+
+  // The slot and word drive the code store macro address, so they have no
+  // asynchronous reset. Cleared between edges, they would move the address
+  // under a write.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      code_slot_q <= '0;
+      code_word_q <= '0;
+    end else if (code_issue) begin
+      code_slot_q <= apb_decode.slot;
+      code_word_q <= apb_decode.code_word;
     end
   end
 
@@ -285,6 +298,8 @@ module bba_trk_control
   always_comb begin
     control_store_access_o       = code_access_q;
     control_store_access_o.valid = code_pending_q;
+    control_store_access_o.slot  = code_slot_q;
+    control_store_access_o.word  = code_word_q;
   end
 
   // ===========================================================================
