@@ -11,5 +11,7 @@ bind bba_trk_code_store bba_trk_code_store_checker u_code_store_checker (
     .store_control_ready_o (store_control_ready_o),
     .store_control_rdata_o (store_control_rdata_o),
     .ram_req               (ram_req),
-    .ram_write             (ram_write)
+    .ram_write             (ram_write),
+    .access_read_issue     (access_read_issue),
+    .access_write_issue    (access_write_issue)
 );

@@ -16,7 +16,9 @@ module bba_trk_code_store_checker
     input logic         [ApbDataWidth-1:0] store_control_rdata_o,
 
     input logic ram_req,
-    input logic ram_write
+    input logic ram_write,
+    input logic access_read_issue,
+    input logic access_write_issue
 );
 
   localparam int unsigned AccessWaitMax = 128;
@@ -118,6 +120,19 @@ module bba_trk_code_store_checker
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
       fetch.valid |-> ram_req && !ram_write)
   else $error("fetch cycle lost the macro port");
+
+  // ===========================================================================
+  // Macro pins driven by flops without reset
+  // ===========================================================================
+  fetch_select_copy :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) fetch.select == fetch.valid)
+  else $error("fetch select differs from fetch valid");
+
+  macro_enables_copy :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      ram_req == (fetch.valid || access_read_issue || access_write_issue)
+      && ram_write == access_write_issue)
+  else $error("macro enables differ from the access state");
 
 
   // ===========================================================================
