@@ -94,6 +94,10 @@ Chip k of slot s lies in row 8 s + k / 256, bit k mod 256. Word w of a slot
 in the APB window is row 8 s + w / 8, bits 32 (w mod 8) + 31 to 32 (w mod 8).
 A fetch has the macro in its cycle, and the APB access takes a cycle without
 a fetch. A write reads the row, merges the strobed bytes and writes it back.
+The macro address, write data and address select (``select`` of
+``fetch_req_t``) come from flops without asynchronous reset, and each enable
+term from one flop that the reset clears, so a reset between clock edges can
+only drop the enables.
 
 Channel pipeline
 ----------------
