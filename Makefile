@@ -6,6 +6,7 @@ BUILD       ?= build
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
 PYTHON      ?= python3
+YOSYS       ?= yosys
 
 RTL_F       := rtl/bba_rtl.f
 SIM_F       := rtl/bba_sim.f
@@ -36,7 +37,7 @@ include formal/trk_formal.mk
 include formal/im_formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all ci lint lint-default lint-stripped elab test model-test clean
+.PHONY: all ci lint lint-default lint-stripped lint-ram-pins lint-ram-pins-default lint-ram-pins-stripped lint-ram-pins-trk elab test model-test clean
 
 all: ci
 
@@ -52,7 +53,7 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-default lint-stripped lint-trk lint-im
+lint: lint-default lint-stripped lint-trk lint-im lint-ram-pins
 
 lint-default:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt -f $(SIM_F) --top-module bba_top
@@ -70,6 +71,20 @@ lint-im:
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_im.vlt -f $(IM_SIM_F) --top-module bba_im_top
 	verilator --lint-only -Wall --timing rtl/lint/verilator.vlt rtl/lint/verilator_im.vlt -f $(IM_RTL_F) --top-module bba_im_top
 	slang --quiet --top bba_im_top -f $(IM_SIM_F) -Wextra
+
+# Address and data pins of the RAMs that a reset keeps
+KEPT_RAM_PINS = TMPDIR=/tmp $(YOSYS) -q -p 'tcl rtl/lint/kept_ram_pins.tcl $(1)'
+
+lint-ram-pins: lint-ram-pins-default lint-ram-pins-stripped lint-ram-pins-trk
+
+lint-ram-pins-default:
+	$(call KEPT_RAM_PINS,bba_top $(RTL_F))
+
+lint-ram-pins-stripped:
+	$(call KEPT_RAM_PINS,bba_top $(RTL_F) $(STRIPPED))
+
+lint-ram-pins-trk:
+	$(call KEPT_RAM_PINS,bba_trk_top $(TRK_RTL_F))
 
 # -----------------------------------------------------------------------------
 # Tests
