@@ -46,12 +46,15 @@ module bba_replica_port
   logic          [       HalfCount-1:0][ApbDataWidth-1:0] access_merge_d;
   logic          [    ApbDataWidth-1:0]                   access_old_half;
   logic                                                   access_half;
-  logic          [ReplicaAddrWidth-1:0]                   access_addr;
+  logic          [ReplicaAddrWidth-1:0]                   access_addr_q;
+  access_state_e                                          access_state_copy_q;
   logic                                                   access_req;
-  logic                                                   access_we;
+  logic                                                   access_req_copy;
+  logic                                                   access_we_copy;
   logic                                                   access_grant;
   logic                                                   access_start;
 
+  logic                                                   ram_enable_q;
   logic                                                   ram_req;
   logic                                                   ram_we;
   logic          [ReplicaAddrWidth-1:0]                   ram_addr;
@@ -64,10 +67,21 @@ module bba_replica_port
   assign port_preload_grant_o = preload_port_req_i && !fetch_port_req_i;
   assign access_grant         = access_req && !fetch_port_req_i && !preload_port_req_i;
 
-  assign ram_req              = fetch_port_req_i || preload_port_req_i || access_req;
-  assign ram_we               = access_grant && access_we;
+  // Every macro input but the enable term comes from flops without reset, so
+  // a reset assertion can only take the enables low and leaves the address
+  // and data where they are.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_enable_q <= 1'b0;
+    end else begin
+      ram_enable_q <= 1'b1;
+    end
+  end
+
+  assign ram_req = ram_enable_q && (fetch_port_req_i || preload_port_req_i || access_req_copy);
+  assign ram_we  = ram_enable_q && access_we_copy && !fetch_port_req_i && !preload_port_req_i;
   always_comb begin
-    ram_addr = access_addr;
+    ram_addr = access_addr_q;
     if (fetch_port_req_i) begin
       ram_addr = fetch_port_addr_i;
     end else if (preload_port_req_i) begin
@@ -93,11 +107,10 @@ module bba_replica_port
   // Register access, read-modify-write of the 64-bit word
   // ===========================================================================
   assign access_half = sequencer_port_replica_i.word[0];
-  assign access_addr = {
-    sequencer_port_replica_i.slot, sequencer_port_replica_i.word[ReplicaApbWordWidth-1:1]
-  };
   assign access_req = (access_state_q == AccessRead) || (access_state_q == AccessWrite);
-  assign access_we = (access_state_q == AccessWrite);
+  assign access_req_copy = (access_state_copy_q == AccessRead)
+                        || (access_state_copy_q == AccessWrite);
+  assign access_we_copy = (access_state_copy_q == AccessWrite);
 
   // A request is held until one cycle after the ack, so the ack cycle and the
   // one after it never start a new access.
@@ -150,6 +163,25 @@ module bba_replica_port
       access_ack_q     <= ((access_state_q == AccessCapture) && !sequencer_port_replica_i.write)
                        || ((access_state_q == AccessWrite) && access_grant);
       access_holdoff_q <= access_ack_q;
+    end
+  end
+
+  // The access state again and the word address, both without asynchronous
+  // reset because they drive the macro. The request holds slot and word from
+  // the start of an access to its ack.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      access_state_copy_q <= AccessIdle;
+    end else begin
+      access_state_copy_q <= access_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access_start) begin
+      access_addr_q <= {
+        sequencer_port_replica_i.slot, sequencer_port_replica_i.word[ReplicaApbWordWidth-1:1]
+      };
     end
   end
 
