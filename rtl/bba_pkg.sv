@@ -225,6 +225,15 @@ package bba_pkg;
     logic                       sec_wipe;
   } sweep_t;
 
+  // Ingress to code window: the swap terms again, from flops without reset
+  typedef struct packed {
+    logic                   sweep_valid;
+    logic [SlotWidth-1:0]   sweep_slot;
+    logic                   sweep_job_first;
+    logic                   event_start;
+    logic [RecordWidth-1:0] event_record;
+  } swap_copy_t;
+
   // Code window to correlator, one cycle behind the sweep cycle it serves
   typedef struct packed {
     logic [LaneCount-1:0] code;

@@ -54,6 +54,7 @@ module bba_top
   job_stop_t                               sequencer_ingress_stop;
   job_flush_t                              sequencer_flush;
   sweep_t                                  ingress_sweep;
+  swap_copy_t                              ingress_window_swap_copy;
   logic             [SampleCountWidth-1:0] ingress_sequencer_count;
   logic                                    ingress_sequencer_overflow;
   logic                                    ingress_sequencer_running;
@@ -104,6 +105,7 @@ module bba_top
       .window_ingress_preload_record_i(window_ingress_preload_record),
       .ingress_job_event_o            (ingress_job_event),
       .ingress_sweep_o                (ingress_sweep),
+      .ingress_window_swap_copy_o     (ingress_window_swap_copy),
       .ingress_sequencer_count_o      (ingress_sequencer_count),
       .ingress_sequencer_overflow_o   (ingress_sequencer_overflow),
       .ingress_sequencer_running_o    (ingress_sequencer_running)
@@ -120,6 +122,7 @@ module bba_top
       .sequencer_window_head_i         (sequencer_head),
       .ingress_window_event_i          (ingress_job_event),
       .ingress_window_sweep_i          (ingress_sweep),
+      .ingress_window_swap_copy_i      (ingress_window_swap_copy),
       .sequencer_window_slots_i        (sequencer_window_slots),
       .sequencer_window_replica_i      (sequencer_window_replica),
       .window_sequencer_replica_ack_o  (window_sequencer_replica_ack),

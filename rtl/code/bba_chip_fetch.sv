@@ -13,6 +13,7 @@ module bba_chip_fetch
 
     // Window swap and chip consumption
     input logic                             window_fetch_swap_i,
+    input logic                             window_fetch_swap_copy_i,
     input chip_pos_t                        preload_fetch_start_i,
     input slot_config_t                     preload_fetch_setup_i,
     input logic         [CodeSlotWidth-1:0] window_fetch_slot_i,
@@ -30,6 +31,8 @@ module bba_chip_fetch
 );
 
   chip_pos_t                        next_pos_q;
+  chip_pos_t                        start_pos;
+  chip_pos_t                        step_pos;
   logic                             next_code_q;
   logic                             next_pending_q;
   logic      [ReplicaWordWidth-1:0] word_q;
@@ -38,6 +41,11 @@ module bba_chip_fetch
   logic      [  WordIndexWidth-1:0] request_index_q;
   logic                             request_inflight_q;
   logic                             word_hit;
+  logic      [  WordIndexWidth-1:0] next_index_copy_q;
+  logic                             next_pending_copy_q;
+  logic                             word_valid_copy_q;
+  logic                             request_inflight_copy_q;
+  logic                             word_hit_copy;
   logic                             request_grant;
   logic                             unused_setup;
 
@@ -45,11 +53,26 @@ module bba_chip_fetch
   // Word buffer lookup
   // ===========================================================================
   assign word_hit = word_valid_q && (word_index_q == next_pos_q.chip[ChipWidth-1:WordChipWidth]);
+  assign word_hit_copy = word_valid_copy_q && (word_index_q == next_index_copy_q);
 
-  assign fetch_port_req_o = next_pending_q && !word_hit && !request_inflight_q
-                         && !window_fetch_swap_i;
-  assign fetch_port_addr_o = {window_fetch_slot_i, next_pos_q.chip[ChipWidth-1:WordChipWidth]};
+  // Request and address come from the copies without reset
+  assign fetch_port_req_o = next_pending_copy_q && !word_hit_copy && !request_inflight_copy_q
+                         && !window_fetch_swap_copy_i;
+  assign fetch_port_addr_o = {window_fetch_slot_i, next_index_copy_q};
   assign request_grant = fetch_port_req_o && port_fetch_grant_i;
+
+  assign start_pos = chip_forward(
+      preload_fetch_start_i,
+      preload_fetch_setup_i.code_length,
+      preload_fetch_setup_i.sec_chip_length,
+      preload_fetch_setup_i.sec_length
+  );
+  assign step_pos = chip_forward(
+      next_pos_q,
+      window_fetch_setup_i.code_length,
+      window_fetch_setup_i.sec_chip_length,
+      window_fetch_setup_i.sec_length
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,12 +81,7 @@ module bba_chip_fetch
       word_valid_q       <= 1'b0;
       request_inflight_q <= 1'b0;
     end else if (window_fetch_swap_i) begin
-      next_pos_q <= chip_forward(
-          preload_fetch_start_i,
-          preload_fetch_setup_i.code_length,
-          preload_fetch_setup_i.sec_chip_length,
-          preload_fetch_setup_i.sec_length
-      );
+      next_pos_q <= start_pos;
       next_pending_q <= 1'b1;
       word_valid_q <= 1'b0;
       request_inflight_q <= 1'b0;
@@ -73,15 +91,38 @@ module bba_chip_fetch
         word_valid_q <= 1'b1;
       end
       if (window_fetch_consume_i) begin
-        next_pos_q <= chip_forward(
-            next_pos_q,
-            window_fetch_setup_i.code_length,
-            window_fetch_setup_i.sec_chip_length,
-            window_fetch_setup_i.sec_length
-        );
+        next_pos_q <= step_pos;
         next_pending_q <= 1'b1;
       end else if (word_hit) begin
         next_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Copies of the request state without asynchronous reset. The replica RAM
+  // address and enables follow them, and a reset could otherwise move the
+  // address while the RAM enable falls.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      next_index_copy_q       <= '0;
+      next_pending_copy_q     <= 1'b0;
+      word_valid_copy_q       <= 1'b0;
+      request_inflight_copy_q <= 1'b0;
+    end else if (window_fetch_swap_i) begin
+      next_index_copy_q       <= start_pos.chip[ChipWidth-1:WordChipWidth];
+      next_pending_copy_q     <= 1'b1;
+      word_valid_copy_q       <= 1'b0;
+      request_inflight_copy_q <= 1'b0;
+    end else begin
+      request_inflight_copy_q <= request_grant;
+      if (request_inflight_q) begin
+        word_valid_copy_q <= 1'b1;
+      end
+      if (window_fetch_consume_i) begin
+        next_index_copy_q   <= step_pos.chip[ChipWidth-1:WordChipWidth];
+        next_pending_copy_q <= 1'b1;
+      end else if (word_hit) begin
+        next_pending_copy_q <= 1'b0;
       end
     end
   end

@@ -14,6 +14,7 @@ module bba_code_window
     input queue_head_t                      sequencer_window_head_i,
     input job_event_t                       ingress_window_event_i,
     input sweep_t                           ingress_window_sweep_i,
+    input swap_copy_t                       ingress_window_swap_copy_i,
     input slot_config_t [CodeSlotCount-1:0] sequencer_window_slots_i,
 
     input  replica_req_t                    sequencer_window_replica_i,
@@ -35,6 +36,7 @@ module bba_code_window
   logic         [ReplicaWordWidth-1:0]                ram_rdata;
 
   logic                                               shadow_claimed;
+  logic                                               shadow_claimed_copy;
   window_ctx_t                                        shadow_ctx;
   window_cell_t [        HypCount-1:0]                shadow_cells;
 
@@ -44,6 +46,7 @@ module bba_code_window
   window_cell_t [       SlotCount-1:0][LaneCount-1:0] active_rows;
   logic                                               active_half_q;
   logic                                               swap;
+  logic                                               swap_copy;
   logic                                               step;
   logic                                               consume;
   window_cell_t                                       next_cell;
@@ -76,21 +79,24 @@ module bba_code_window
   bba_window_preload #(
       .SecondaryEnable(SecondaryEnable)
   ) u_window_preload (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .sequencer_preload_head_i (sequencer_window_head_i),
-      .ingress_preload_event_i  (ingress_window_event_i),
-      .sequencer_preload_slots_i(sequencer_window_slots_i),
-      .window_preload_swap_i    (swap),
-      .preload_port_req_o       (preload_req),
-      .preload_port_addr_o      (preload_addr),
-      .port_preload_grant_i     (preload_grant),
-      .port_preload_rdata_i     (ram_rdata),
-      .preload_window_claimed_o (shadow_claimed),
-      .preload_window_ctx_o     (shadow_ctx),
-      .preload_window_cells_o   (shadow_cells),
-      .preload_ingress_done_o   (window_ingress_preload_done_o),
-      .preload_ingress_record_o (window_ingress_preload_record_o)
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_ni),
+      .sequencer_preload_head_i     (sequencer_window_head_i),
+      .ingress_preload_event_i      (ingress_window_event_i),
+      .sequencer_preload_slots_i    (sequencer_window_slots_i),
+      .window_preload_swap_i        (swap),
+      .ingress_preload_start_copy_i (ingress_window_swap_copy_i.event_start),
+      .ingress_preload_record_copy_i(ingress_window_swap_copy_i.event_record),
+      .preload_port_req_o           (preload_req),
+      .preload_port_addr_o          (preload_addr),
+      .port_preload_grant_i         (preload_grant),
+      .port_preload_rdata_i         (ram_rdata),
+      .preload_window_claimed_o     (shadow_claimed),
+      .preload_window_claimed_copy_o(shadow_claimed_copy),
+      .preload_window_ctx_o         (shadow_ctx),
+      .preload_window_cells_o       (shadow_cells),
+      .preload_ingress_done_o       (window_ingress_preload_done_o),
+      .preload_ingress_record_o     (window_ingress_preload_record_o)
   );
 
   // The claimed shadow takes over on slot 0 of its job's first sweep
@@ -98,6 +104,12 @@ module bba_code_window
              && (ingress_window_sweep_i.slot == '0)
              && ingress_window_sweep_i.job_first
              && shadow_claimed;
+
+  // The same swap from flops without reset, for the replica RAM request
+  assign swap_copy = ingress_window_swap_copy_i.sweep_valid
+                  && (ingress_window_swap_copy_i.sweep_slot == '0)
+                  && ingress_window_swap_copy_i.sweep_job_first
+                  && shadow_claimed_copy;
 
   // ===========================================================================
   // Code NCO and next chip
@@ -115,19 +127,20 @@ module bba_code_window
   bba_chip_fetch #(
       .SecondaryEnable(SecondaryEnable)
   ) u_chip_fetch (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .window_fetch_swap_i   (swap),
-      .preload_fetch_start_i (shadow_ctx.start),
-      .preload_fetch_setup_i (shadow_ctx.slot_config),
-      .window_fetch_slot_i   (active_slot_q),
-      .window_fetch_setup_i  (active_setup_q),
-      .window_fetch_consume_i(consume),
-      .fetch_port_req_o      (fetch_req),
-      .fetch_port_addr_o     (fetch_addr),
-      .port_fetch_grant_i    (fetch_grant),
-      .port_fetch_rdata_i    (ram_rdata),
-      .fetch_window_cell_o   (next_cell)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .window_fetch_swap_i     (swap),
+      .window_fetch_swap_copy_i(swap_copy),
+      .preload_fetch_start_i   (shadow_ctx.start),
+      .preload_fetch_setup_i   (shadow_ctx.slot_config),
+      .window_fetch_slot_i     (active_slot_q),
+      .window_fetch_setup_i    (active_setup_q),
+      .window_fetch_consume_i  (consume),
+      .fetch_port_req_o        (fetch_req),
+      .fetch_port_addr_o       (fetch_addr),
+      .port_fetch_grant_i      (fetch_grant),
+      .port_fetch_rdata_i      (ram_rdata),
+      .fetch_window_cell_o     (next_cell)
   );
 
   // A step from the second half of a chip brings in the next chip
@@ -135,15 +148,23 @@ module bba_code_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_slot_q  <= '0;
       active_setup_q <= '0;
       active_half_q  <= 1'b0;
     end else if (swap) begin
-      active_slot_q  <= shadow_ctx.slot;
       active_setup_q <= shadow_ctx.slot_config;
       active_half_q  <= shadow_ctx.half;
     end else if (step) begin
       active_half_q <= !active_half_q;
+    end
+  end
+
+  // The slot forms the replica RAM fetch address, so it has no asynchronous
+  // reset, which could move that address while the RAM enable falls.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      active_slot_q <= '0;
+    end else if (swap) begin
+      active_slot_q <= shadow_ctx.slot;
     end
   end
 

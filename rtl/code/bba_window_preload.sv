@@ -18,6 +18,10 @@ module bba_window_preload
     // Shadow becomes active this cycle
     input logic window_preload_swap_i,
 
+    // Start event from flops without reset
+    input logic                   ingress_preload_start_copy_i,
+    input logic [RecordWidth-1:0] ingress_preload_record_copy_i,
+
     // Replica RAM
     output logic                        preload_port_req_o,
     output logic [ReplicaAddrWidth-1:0] preload_port_addr_o,
@@ -26,6 +30,7 @@ module bba_window_preload
 
     // Shadow contents
     output logic                        preload_window_claimed_o,
+    output logic                        preload_window_claimed_copy_o,
     output window_ctx_t                 preload_window_ctx_o,
     output window_cell_t [HypCount-1:0] preload_window_cells_o,
 
@@ -65,6 +70,24 @@ module bba_window_preload
   logic                                 unused_event;
   logic          [     SettleWidth-1:0] settle_q;
   logic                                 head_settled;
+
+  shadow_state_e                        state_copy_q;
+  logic          [     RecordWidth-1:0] record_copy_q;
+  logic          [   CodeSlotWidth-1:0] slot_copy_q;
+  logic                                 half_copy_q;
+  logic          [       ChipWidth-1:0] code_length_copy_q;
+  logic          [       ChipWidth-1:0] walk_chip_copy_q;
+  logic                                 walk_have_copy_q;
+  logic                                 walk_inflight_copy_q;
+  logic          [      CountWidth-1:0] walk_count_copy_q;
+  logic          [       ChipWidth-1:0] back_chip_copy;
+  logic                                 loading_copy;
+  logic                                 produce_copy;
+  logic                                 cross_copy;
+  logic                                 last_copy;
+  logic                                 claim_copy;
+  logic                                 unused_back_copy;
+  logic          [       ChipWidth-1:0] head_code_length;
 
   // ===========================================================================
   // Shadow state
@@ -160,14 +183,27 @@ module bba_window_preload
   assign walk_cell.code = walk_word[walk_pos_q.chip[WordChipWidth-1:0]];
   assign walk_cell.sec = SecondaryEnable && shadow_ctx_q.slot_config.sec_code[walk_pos_q.sec_index];
 
-  // Fetch the next word while the last chip of the current one is taken
+  // Fetch the next word while the last chip of the current one is taken. The
+  // request and address are formed from the copies without reset.
+  assign loading_copy = (state_copy_q == ShadowLoading);
+  assign produce_copy = loading_copy && (walk_have_copy_q || walk_inflight_copy_q);
+  assign back_chip_copy = chip_back(
+      '{chip: walk_chip_copy_q, default: '0}, code_length_copy_q, '0, '0
+  ).chip;
+  assign unused_back_copy = ^back_chip_copy[WordChipWidth-1:0];
+  assign cross_copy = back_chip_copy[ChipWidth-1:WordChipWidth]
+                   != walk_chip_copy_q[ChipWidth-1:WordChipWidth];
+  assign last_copy = produce_copy
+                  && (walk_count_copy_q == (half_copy_q ? CountWidth'(PreloadChips - 1)
+                                                        : CountWidth'(PreloadChips)));
+
   always_comb begin
     preload_port_req_o  = 1'b0;
-    preload_port_addr_o = {shadow_ctx_q.slot, walk_pos_q.chip[ChipWidth-1:WordChipWidth]};
-    if (walk_produce) begin
-      preload_port_req_o  = walk_cross && !walk_last;
-      preload_port_addr_o = {shadow_ctx_q.slot, walk_back.chip[ChipWidth-1:WordChipWidth]};
-    end else if (walk_loading) begin
+    preload_port_addr_o = {slot_copy_q, walk_chip_copy_q[ChipWidth-1:WordChipWidth]};
+    if (produce_copy) begin
+      preload_port_req_o  = cross_copy && !last_copy;
+      preload_port_addr_o = {slot_copy_q, back_chip_copy[ChipWidth-1:WordChipWidth]};
+    end else if (loading_copy) begin
       preload_port_req_o = 1'b1;
     end
   end
@@ -195,6 +231,61 @@ module bba_window_preload
     end
   end
 
+  // ===========================================================================
+  // Request state again, without asynchronous reset
+  // ===========================================================================
+  // The replica RAM address and enables follow these copies, and a reset
+  // could otherwise move the address while the RAM enable falls.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_copy_q <= ShadowEmpty;
+    end else begin
+      state_copy_q <= shadow_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      record_copy_q      <= '0;
+      slot_copy_q        <= '0;
+      half_copy_q        <= 1'b0;
+      code_length_copy_q <= '0;
+    end else if (shadow_load) begin
+      record_copy_q      <= sequencer_preload_head_i.record;
+      slot_copy_q        <= sequencer_preload_head_i.desc.slot;
+      half_copy_q        <= sequencer_preload_head_i.desc.half;
+      code_length_copy_q <= head_code_length;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      walk_chip_copy_q     <= '0;
+      walk_have_copy_q     <= 1'b0;
+      walk_inflight_copy_q <= 1'b0;
+      walk_count_copy_q    <= '0;
+    end else if (shadow_load) begin
+      walk_chip_copy_q     <= sequencer_preload_head_i.desc.chip;
+      walk_have_copy_q     <= 1'b0;
+      walk_inflight_copy_q <= 1'b0;
+      walk_count_copy_q    <= '0;
+    end else if (walk_produce) begin
+      walk_chip_copy_q     <= walk_back.chip;
+      walk_have_copy_q     <= !walk_cross;
+      walk_inflight_copy_q <= preload_port_req_o && port_preload_grant_i;
+      walk_count_copy_q    <= walk_count_q + 1'b1;
+    end else if (walk_loading) begin
+      walk_inflight_copy_q <= port_preload_grant_i;
+    end
+  end
+
+  assign head_code_length =
+      sequencer_preload_slots_i[sequencer_preload_head_i.desc.slot].code_length;
+
+  assign claim_copy = ingress_preload_start_copy_i
+                   && (ingress_preload_record_copy_i == record_copy_q)
+                   && (state_copy_q == ShadowReady);
+
   always_ff @(posedge clk_i) begin
     if (walk_produce) begin
       walk_word_q <= walk_word;
@@ -219,10 +310,11 @@ module bba_window_preload
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign preload_window_claimed_o = (shadow_state_q == ShadowClaimed) || claim;
-  assign preload_window_ctx_o     = shadow_ctx_q;
-  assign preload_window_cells_o   = shadow_cells_q;
-  assign preload_ingress_done_o   = (shadow_state_q == ShadowReady) && head_match;
-  assign preload_ingress_record_o = shadow_ctx_q.record;
+  assign preload_window_claimed_o      = (shadow_state_q == ShadowClaimed) || claim;
+  assign preload_window_claimed_copy_o = (state_copy_q == ShadowClaimed) || claim_copy;
+  assign preload_window_ctx_o          = shadow_ctx_q;
+  assign preload_window_cells_o        = shadow_cells_q;
+  assign preload_ingress_done_o        = (shadow_state_q == ShadowReady) && head_match;
+  assign preload_ingress_record_o      = shadow_ctx_q.record;
 
 endmodule

@@ -18,6 +18,7 @@ module bba_ingress
     input  logic        [     RecordWidth-1:0] window_ingress_preload_record_i,
     output job_event_t                         ingress_job_event_o,
     output sweep_t                             ingress_sweep_o,
+    output swap_copy_t                         ingress_window_swap_copy_o,
     output logic        [SampleCountWidth-1:0] ingress_sequencer_count_o,
     output logic                               ingress_sequencer_overflow_o,
     output logic                               ingress_sequencer_running_o
@@ -445,6 +446,29 @@ module bba_ingress
     end
   end
 
+  // The code window selects the replica RAM address with these copies. They
+  // have no asynchronous reset, so a reset assertion cannot move that address
+  // while the RAM enable falls.
+  logic                 sweep_valid_copy_q;
+  logic [SlotWidth-1:0] sweep_slot_copy_q;
+  logic                 sweep_job_first_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sweep_valid_copy_q     <= 1'b0;
+      sweep_slot_copy_q      <= '0;
+      sweep_job_first_copy_q <= 1'b0;
+    end else if (mixer_valid_s5) begin
+      sweep_valid_copy_q     <= 1'b1;
+      sweep_slot_copy_q      <= '0;
+      sweep_job_first_copy_q <= tags_s2.job_first;
+    end else if (sweep_end) begin
+      sweep_valid_copy_q <= 1'b0;
+    end else if (sweep_q.valid) begin
+      sweep_slot_copy_q <= sweep_q.slot + 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Job events
   // ===========================================================================
@@ -511,6 +535,29 @@ module bba_ingress
     end
   end
 
+  // Start and record of the event again, without asynchronous reset
+  logic                   event_start_copy_q;
+  logic [RecordWidth-1:0] event_record_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      event_start_copy_q  <= 1'b0;
+      event_record_copy_q <= '0;
+    end else if (stop_s0) begin
+      event_start_copy_q  <= 1'b0;
+      event_record_copy_q <= params_q.record;
+    end else if (start_s1 || late_s1) begin
+      event_start_copy_q  <= start_s1;
+      event_record_copy_q <= head_s1.params.record;
+    end else if (last_pending_q) begin
+      event_start_copy_q  <= 1'b0;
+      event_record_copy_q <= last_record_q;
+    end else begin
+      event_start_copy_q  <= 1'b0;
+      event_record_copy_q <= '0;
+    end
+  end
+
   // Running follows the start and last pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,5 +575,13 @@ module bba_ingress
   assign ingress_sequencer_count_o    = sample_count_q;
   assign ingress_sequencer_overflow_o = overflow_q;
   assign ingress_sequencer_running_o  = running_out_q;
+
+  always_comb begin
+    ingress_window_swap_copy_o.sweep_valid     = sweep_valid_copy_q;
+    ingress_window_swap_copy_o.sweep_slot      = sweep_slot_copy_q;
+    ingress_window_swap_copy_o.sweep_job_first = sweep_job_first_copy_q;
+    ingress_window_swap_copy_o.event_start     = event_start_copy_q;
+    ingress_window_swap_copy_o.event_record    = event_record_copy_q;
+  end
 
 endmodule
