@@ -117,7 +117,10 @@ and a carry moves the active window one step forward before the next sweep.
 
 Replica RAM requests from the sequencer (``replica_req_t``) are served when
 the code window does not need the macro, and are answered by a one-cycle
-``ack`` with the read data.
+``ack`` with the read data. The macro's address, write data and requester
+select come only from flops without asynchronous reset, and its enables are
+gated by one flop that the reset clears, so a reset assertion can only take
+the enables low.
 
 Correlator
 ----------
