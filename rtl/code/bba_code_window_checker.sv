@@ -9,7 +9,13 @@
 module bba_code_window_checker
   import bba_pkg::*;
   import bba_code_pkg::*;
-(
+#(
+    // Widths of the copies as the bind concatenates them
+    localparam int unsigned FetchCopyWidth = WordIndexWidth + 3,
+    localparam int unsigned WalkCountWidth = $clog2(PreloadChips + 2),
+    localparam int unsigned PreloadCopyWidth = 2 * ChipWidth + RecordWidth + CodeSlotWidth
+                                               + WalkCountWidth + 5
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -31,7 +37,17 @@ module bba_code_window_checker
     input window_cell_t  [SlotCount-1:0][LaneCount-1:0] active_rows,
     input window_cell_t  [ HypCount-1:0]                shadow_cells,
     input logic                                         consume,
-    input logic                                         next_pending
+    input logic                                         next_pending,
+
+    // Flops without reset beside the replica RAM and their originals
+    input swap_copy_t                        swap_copy,
+    input logic       [  FetchCopyWidth-1:0] fetch_copy,
+    input logic       [  FetchCopyWidth-1:0] fetch_original,
+    input logic       [PreloadCopyWidth-1:0] preload_copy,
+    input logic       [PreloadCopyWidth-1:0] preload_original,
+    input logic       [                 1:0] access_state_copy,
+    input logic       [                 1:0] access_state,
+    input logic       [ReplicaAddrWidth-1:0] access_addr
 );
 
   localparam int unsigned ReplicaWaitMax = 64;
@@ -41,6 +57,7 @@ module bba_code_window_checker
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(SlotCount - 1);
 
   code_bits_t expected_bits;
+  swap_copy_t swap_original;
   int unsigned replica_wait_q;
   int unsigned preload_cycles_q;
 
@@ -148,6 +165,36 @@ module bba_code_window_checker
   replica_ack_with_request :
   assert property (@(posedge clk_i) disable iff (!checker_rst_n)
       window_sequencer_replica_ack_o |-> sequencer_window_replica_i.valid);
+
+  // ===========================================================================
+  // Copies without reset
+  // ===========================================================================
+  always_comb begin
+    swap_original.sweep_valid     = ingress_window_sweep_i.valid;
+    swap_original.sweep_slot      = ingress_window_sweep_i.slot;
+    swap_original.sweep_job_first = ingress_window_sweep_i.job_first;
+    swap_original.event_start     = ingress_window_event_i.start;
+    swap_original.event_record    = ingress_window_event_i.record;
+  end
+
+  swap_copy_follows :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) swap_copy == swap_original);
+
+  fetch_copy_follows :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) fetch_copy == fetch_original);
+
+  preload_copy_follows :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) preload_copy == preload_original);
+
+  access_copy_follows :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n) access_state_copy == access_state);
+
+  // Bit 0 of the access state marks the read and write states
+  access_addr_follows :
+  assert property (@(posedge clk_i) disable iff (!checker_rst_n)
+      access_state[0] |-> access_addr == {
+        sequencer_window_replica_i.slot, sequencer_window_replica_i.word[ReplicaApbWordWidth-1:1]
+      });
 
 endmodule
 
