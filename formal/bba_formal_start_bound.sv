@@ -48,6 +48,7 @@ module bba_formal_start_bound
   // ===========================================================================
   job_event_t                        job_event;
   sweep_t                            sweep;
+  swap_copy_t                        swap_copy;
   logic       [SampleCountWidth-1:0] sample_count;
   logic                              overflow;
   logic                              running;
@@ -64,6 +65,7 @@ module bba_formal_start_bound
       .window_ingress_preload_record_i(preload_record_i),
       .ingress_job_event_o            (job_event),
       .ingress_sweep_o                (sweep),
+      .ingress_window_swap_copy_o     (swap_copy),
       .ingress_sequencer_count_o      (sample_count),
       .ingress_sequencer_overflow_o   (overflow),
       .ingress_sequencer_running_o    (running)
@@ -71,8 +73,8 @@ module bba_formal_start_bound
 
   logic unused_outputs;
 
-  assign unused_outputs = ^{sweep, sample_count, overflow, job_event.last, job_event.stopped,
-                            job_event.sample_index};
+  assign unused_outputs = ^{sweep, swap_copy, sample_count, overflow, job_event.last,
+                            job_event.stopped, job_event.sample_index};
 
   // ===========================================================================
   // Preload of the head
