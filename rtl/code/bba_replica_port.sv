@@ -166,9 +166,10 @@ module bba_replica_port
     end
   end
 
-  // The access state again and the word address, both without asynchronous
-  // reset because they drive the macro. The request holds slot and word from
-  // the start of an access to its ack.
+  // The access state again and the word address drive the macro, so they have
+  // no asynchronous reset, which could move the address while the enables
+  // fall. The request holds slot and word from the start of an access to its
+  // ack.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       access_state_copy_q <= AccessIdle;
