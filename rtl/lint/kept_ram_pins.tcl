@@ -76,6 +76,7 @@ yosys splitnets @coarse @fresh
 yosys opt_clean
 yosys select -set macro t:$type n:$pattern %i
 
+# Cones stop at flops, macros and ports
 set failures 0
 foreach pin $pins {
   if {[llength [listed "@macro %ci1:+$type\[$pin\]"]] == 0} {
@@ -90,6 +91,6 @@ foreach pin $pins {
 }
 
 if {$failures > 0} {
-  error "kept_ram_pins: $top: $failures asynchronously reset sources reach $macro"
+  error "kept_ram_pins: $top: $failures reset sources reach $macro"
 }
 puts "kept_ram_pins: $top: no asynchronous reset reaches [join $pins { or }] of $macro"

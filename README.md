@@ -324,7 +324,7 @@ It runs these targets:
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on both acquisition builds, the tracking bank and the front end, every waiver in `rtl/lint/` with its reason |
+| `lint` | Verilator `-Wall` and slang on both acquisition builds, the tracking bank and the front end, every waiver in `rtl/lint/` with its reason, and a structural check in Yosys (`rtl/lint/kept_ram_pins.tcl`) that no asynchronously reset flop and no path from `rst_ni` reaches the address or write data pins of the replica RAM in both acquisition builds or of the code store, whose contents a reset keeps |
 | `elab` | the synthesis tool's elaboration checks on the four builds, refusing latches, loops, undriven and multiply driven nets |
 | `test` | the models' own checks with the tracking and front end targets at reduced size, the unit testbenches, eleven acquisition test modules on both builds, thirteen tracking test modules (one also on a five-channel build), twenty-two front end test modules (six of them the targets' RTL repeats and one the extremes of the settings, at their CI size) and the chained test of the front end and the acquisition engine, every run from a random initial state with assertions on |
 | `coverage` | the top-level modules of the three blocks and the correlator unit testbench under Verilator, failing below 90% of RTL lines or branches or on a cover point not hit (exclusions with reasons in `dv/coverage/exclusions.txt`, `dv/coverage/trk_exclusions.txt` and `dv/coverage/im_exclusions.txt`) |
