@@ -234,29 +234,29 @@ below.
 =============================== =================================================== =======
 Cover point                     Event                                               Count
 =============================== =================================================== =======
-``cover_report_done``           first beat of a report with status DONE             59
-``cover_report_aborted``        first beat of a report with status ABORTED          7
-``cover_report_late``           first beat of a report with status LATE             2
-``cover_report_overrun``        first beat of a report with status OVERRUN          2
-``cover_job_l16``               a job starts with L = 16                            45
-``cover_job_l32``               a job starts with L = 32                            19
-``cover_job_k1``                a job starts with K = 1                             45
-``cover_job_k_many``            a job starts with K > 1                             19
-``cover_segment_later``         first dump of a segment other than the first        710
+``cover_report_done``           first beat of a report with status DONE             181
+``cover_report_aborted``        first beat of a report with status ABORTED          72
+``cover_report_late``           first beat of a report with status LATE             28
+``cover_report_overrun``        first beat of a report with status OVERRUN          5
+``cover_job_l16``               a job starts with L = 16                            214
+``cover_job_l32``               a job starts with L = 32                            25
+``cover_job_k1``                a job starts with K = 1                             214
+``cover_job_k_many``            a job starts with K > 1                             25
+``cover_segment_later``         first dump of a segment other than the first        758
 ``cover_start_after_last``      a job starts on the sample after the previous
-                                job's last one                                      16
-``cover_back_to_back_l_change`` the same, with L different from the previous job    2
-``cover_window_wrap_preload``   the window preload steps back across chip 0         69
+                                job's last one                                      51
+``cover_back_to_back_l_change`` the same, with L different from the previous job    6
+``cover_window_wrap_preload``   the window preload steps back across chip 0         286
 ``cover_window_wrap_running``   the running window moves forward across the end
-                                of the code                                         60
+                                of the code                                         65
 ``cover_secondary_change``      the running window enters a secondary chip of the
                                 other sign                                          13
-``cover_input_fifo_full``       the input FIFO is full                              63
-``cover_result_held_long``      TVALID high and TREADY low for more than 100 cycles 99,336
-``cover_abort_running``         a job taking samples ends ABORTED                   2
-``cover_late_decision``         the ingress decides LATE                            2
-``cover_apb_error``             an APB transfer ends with PSLVERR                   29
-``cover_irq_rise``              ``irq_o`` rises                                     2
+``cover_input_fifo_full``       the input FIFO is full                              229
+``cover_result_held_long``      TVALID high and TREADY low for more than 100 cycles 474,794
+``cover_abort_running``         a job taking samples ends ABORTED                   52
+``cover_late_decision``         the ingress decides LATE                            28
+``cover_apb_error``             an APB transfer ends with PSLVERR                   110
+``cover_irq_rise``              ``irq_o`` rises                                     29
 =============================== =================================================== =======
 
 ``cover_result_held_long`` counts every cycle past the hundredth of a hold.
@@ -294,14 +294,14 @@ Results
 -------
 
 The figures measured by ``make coverage`` on the default build are given
-below. The whole target took 173 seconds on a shared 8-core machine. Every
-test of the ten modules passed.
+below. The whole target took 405 seconds inside ``make ci`` on a shared
+8-core machine. Every test of the ten modules passed.
 
 ========================= ================ ================
 Measure                   Covered          Figure
 ========================= ================ ================
-Lines                     1,995 of 2,001   99.7%
-Branches                  969 of 1,004     96.5%
+Lines                     2,093 of 2,099   99.7%
+Branches                  993 of 1,028     96.6%
 Cover points              20 of 20         100%
 ========================= ================ ================
 
