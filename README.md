@@ -89,15 +89,15 @@ Each figure names the target that measured it.
 | detected peaks against the float model (budget 0.3 dB) | `make test` | within 0.3 dB in every job |
 | false-alarm rate at a programmed 10^-2, K = 1 (within 20%) | `make test-top-false_alarm` | 378 of 36,864 cells (1.03 x 10^-2) |
 | false-alarm rate at a programmed 10^-2, K = 4 | `make test-top-false_alarm` | 184 of 18,432 cells (0.998 x 10^-2) |
-| RTL line and branch coverage, default build (target 90%) | `make coverage` | 99.7% of lines, 96.5% of branches, 20 of 20 cover points |
+| RTL line and branch coverage, default build (target 90%) | `make coverage` | 99.7% of lines, 96.6% of branches, 20 of 20 cover points |
 | formal properties | `make formal` | all three proved, see `doc/formal.rst` for depths |
-| synthesis, default build | `make synth` | 139,871 cells, 34,550 flops, 19 macros, worst slack +519.0 ps at 2,546 ps |
-| synthesis, stripped build | `make synth` | 132,763 cells, 32,828 flops, 19 macros, worst slack +577.2 ps |
+| synthesis, default build | `make synth` | 142,259 cells, 34,623 flops, 19 macros, worst slack +464.1 ps at 2,545.6 ps |
+| synthesis, stripped build | `make synth` | 135,690 cells, 32,901 flops, 19 macros, worst slack +489.9 ps |
 | gate-level job, synthesized default netlist from an unknown state | `make gl` | report bit-exact with the model, latency 6,641 cycles |
 | gate-level reset, synthesized default netlist from an unknown state | `make gl` | the five control outputs known on every cycle, low in reset, ID read in the first cycle after reset |
-| equivalence of the routed netlists with the RTL, macros at their pins | `make eq` | both builds proved (156,759 and 146,105 cells, about a minute each) |
+| equivalence of the routed netlists with the RTL, macros at their pins | `make eq` | both builds proved (157,410 and 150,716 cells, 143 and 104 s) |
 
-The layout figures of both builds at 2,546 ps, measured by `make pnr` on the
+The layout figures of both builds at 2,545.6 ps, measured by `make pnr` on the
 whole block, are given below. Cell area counts the 19 macros
 (50,976 um^2) and the standard cells. The pass limits are those of the
 requirements: every net routed, no router DRC violation and no negative setup
@@ -105,15 +105,15 @@ or hold slack at either corner.
 
 | Figure (`make pnr`) | Default build | Stripped build |
 |---|---|---|
-| standard cells after layout | 165,732 | 154,644 |
+| standard cells after layout | 165,081 | 158,167 |
 | macros | 19 | 19 |
-| die area | 106,719 um^2 | 104,581 um^2 |
-| cell area | 74,573.5 um^2 | 72,854.7 um^2 |
-| utilization of the core | 71.7% | 71.5% |
-| worst setup slack, WC / BC | +171.3 / +585.7 ps | +172.9 / +602.1 ps |
-| worst hold slack, WC / BC | +43.0 / +16.4 ps | +43.5 / +14.8 ps |
+| die area | 106,848 um^2 | 104,922 um^2 |
+| cell area | 74,480.5 um^2 | 73,166.5 um^2 |
+| utilization of the core | 71.5% | 71.6% |
+| worst setup slack, WC / BC | +188.7 / +593.4 ps | +108.9 / +554.9 ps |
+| worst hold slack, WC / BC | +42.0 / +6.0 ps | +38.9 / +11.8 ps |
 | router DRC violations | 0 | 0 |
-| unrouted nets | 0 of 163,778 | 0 of 153,007 |
+| unrouted nets | 0 of 164,234 | 0 of 157,280 |
 
 The gain over 20 seeds (`make test-heavy`, run on the release RTL) was 29.75
 dB against an expected 30.10 dB at zero offset, 28.83 against 29.19 dB at a
@@ -199,10 +199,10 @@ ports unchanged, and the model changed only in its ID value.
 | RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-trk` (`make coverage`) | 99.3% of lines, 99.2% of branches, 47 of 47 cover points |
 | deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-trk` (`make mutants`) | 30 rows: 25 killed, 4 proved equivalent, 1 waived with its reason; 2 drawn rows that did not build and 1 whose file the shared FIFO replaced were redrawn |
 | formal properties at three channels | `make formal-trk` | sample order, record order, one outcome per record, update latency and queue wait all proved unbounded (`doc/tracking_formal.rst`) |
-| synthesis | `make synth-trk` | 186,710 cells, 45,016 flops, 16 macros, worst slack +368.0 ps at 2,546 ps |
-| cells per unit, from a run that keeps the unit borders (186,496 cells) | `make synth-trk` | channel 86,531, control 47,913, loop 23,152, correlator 15,705, record 5,838, code store 1,231, ingress 858, top 5,268 |
-| layout at 2,546 ps, WC and BC | `make pnr-trk` | 219,026 standard cells and 16 macros, die 73,744 um^2, utilization 53.2%, setup slack +214.0 / +596.5 ps, hold slack +45.3 / +11.7 ps, 0 router DRC violations, 0 of 213,644 nets unrouted |
-| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (186,710 and 210,557 cells, 157 and 187 s), and proved again after the register helpers moved to a package shared with the front end (814 and 406 s on a loaded machine) |
+| synthesis | `make synth-trk` | 187,053 cells, 45,020 flops, 16 macros, worst slack +403.2 ps at 2,545.6 ps |
+| cells per unit, from a run that keeps the unit borders (187,576 cells) | `make synth-trk` | channel 86,878, control 48,407, loop 23,729, correlator 15,653, record 5,904, code store 1,241, ingress 868, top 4,896 |
+| layout at 2,545.6 ps, WC and BC | `make pnr-trk` | 218,509 standard cells and 16 macros, die 73,898 um^2, utilization 52.9%, setup slack +136.8 / +558.0 ps, hold slack +52.9 / +10.6 ps, 0 router DRC violations, 0 of 213,040 nets unrouted |
+| equivalence with the RTL, macros at their pins | `make eq-synth-trk`, `make eq-trk` | synthesized and routed netlists proved (187,053 and 210,033 cells, 111 and 128 s) |
 | gate-level test, synthesized netlist from a random start state | `make gl-trk-test` | two channels with closed loops, 3 dumps each, stops and 78 register reads, every record and read bit-exact with the model |
 | gate-level reset, synthesized netlist from an unknown state | `make gl-trk-reset` | the control outputs known on every cycle and low in reset, ID read in the first cycle after each of two resets |
 
@@ -285,12 +285,39 @@ model's.
 | RTL line and branch coverage (target 90%) and the test plan's cover points | `make coverage-im` (`make coverage`) | 100% of lines (1,032), 100% of branches (432), 40 of 40 cover points, no exclusion |
 | deliberate one-line faults, 15 in control and 15 in datapath lines | `make mutants-im` (`make mutants`) | 30 rows: 27 killed, 1 proved equivalent, 2 waived with their reasons; 3 drawn rows that did not build were replaced |
 | formal properties | `make formal-im` | sample order and latency, bank exclusivity, one outcome per window and the counts' wrap from 2^32 - 1 to zero, all proved unbounded (`doc/im_formal.rst`) |
-| synthesis, the six units kept as modules | `make synth-im` | 70,163 cells, 10,820 flops, no macro, worst slack +552.4 ps at 2,546 ps |
+| synthesis, the six units kept as modules | `make synth-im` | 70,163 cells, 10,820 flops, no macro, worst slack +552.2 ps at 2,545.6 ps |
 | cells per unit | `make synth-im` | notch 43,162, control 7,972, blanker 7,630, requantizer 5,484, monitor 4,783, ingress 1,109, top 23 |
-| layout at 2,546 ps, WC and BC, the units kept as modules | `make pnr-im` | 76,999 standard cells, no macro, die 18,817 um^2, cell area 10,197.0 um^2, utilization 57.7%, setup slack +401.0 / +692.7 ps, hold slack +54.4 / +19.2 ps, 0 router DRC violations, 0 of 77,900 nets unrouted |
-| equivalence with the RTL, unit by unit | `make eq-synth-im`, `make eq-im` | both netlists equivalent: each of the six units against its RTL module and the top with the units as boxes, every proof exit 0, in 262 s for the synthesized netlist and 119 s for the routed one (see `tools/logs/signoff_summary.txt`) |
+| layout at 2,545.6 ps, WC and BC, the units kept as modules | `make pnr-im` | 77,691 standard cells, no macro, die 18,817 um^2, cell area 10,250.5 um^2, utilization 58.0%, setup slack +348.6 / +675.4 ps, hold slack +56.3 / +21.3 ps, 0 router DRC violations, 0 of 78,592 nets unrouted |
+| equivalence with the RTL, unit by unit | `make eq-synth-im`, `make eq-im` | both netlists equivalent: each of the six units against its RTL module and the top with the units as boxes, every proof exit 0, in 173 s for the synthesized netlist and 95 s for the routed one (see `tools/logs/signoff_summary.txt`) |
 | gate-level test, synthesized netlist from a random start state | `make gl-im-test` | a shortened random case of 1,099 samples with a loss, 492 blanked samples, AGC steps, a monitor window and 226 APB transfers (28 refused), every output, read and interrupt edge bit-exact with the model |
 | gate-level reset, synthesized netlist from an unknown state | `make gl-im-reset` | the control outputs and the read data known on every cycle and low in reset, ID read in the first cycle after each of two resets, every output 416 cycles after its sweep |
+
+## Connecting the front end to another block
+
+The front end's sample output can drive the sample input of the acquisition
+engine or the tracking bank directly, on the same clock. Each block's
+constraints give the logic outside it 30% of the period on each side of a
+port, so the two layouts together budget a direct connection at 140% of the
+period, and their own sign-off does not cover it. The layout report of each
+block (`make pnr-im`, `make pnr-default`, `make pnr-trk`) therefore gives the
+time window of every port, measured from the clock edge at `clk_i`: the
+latest and earliest change of an output, and the latest and earliest arrival
+that an input allows. A direct connection closes when the driver's window
+lies inside the receiver's, less the wire delay and the clock skew between
+the two blocks' `clk_i` pins. The table below takes the worst bit of
+`sample_valid`, `sample_i` and `sample_q` on each side, in ps.
+
+| Side of the connection | WC latest | WC earliest | BC latest | BC earliest |
+|---|---|---|---|---|
+| front end outputs, change | 865.8 | 395.5 | 442.1 | 210.5 |
+| acquisition engine inputs, allowed arrival | 1,568.0 | -105.6 | 2,088.3 | -11.7 |
+| tracking bank inputs, allowed arrival | 1,458.9 | -116.1 | 2,017.8 | -27.4 |
+
+Into the acquisition engine the connection has 702.2 ps of setup and
+501.1 ps of hold margin at WC (1,646.2 and 222.2 ps at BC). Into the
+tracking bank it has 593.1 and 511.6 ps at WC (1,575.7 and 237.9 ps at BC).
+The wire and the skew between the two clock pins must fit inside these
+margins.
 
 # Building, testing and known issues
 
@@ -348,7 +375,7 @@ Targets outside CI:
 | `make model-targets` | the tracking loop and measurement targets at full size on the bit-exact model, about 10 minutes on 8 cores |
 | `make model-targets-im` | the front end's performance targets at full size on the bit-exact model, about 15 minutes |
 | `make pnr` | layout of both acquisition builds, the tracking bank (`pnr-trk`) and the front end (`pnr-im`) under the stock OpenROAD flow on ASAP7 at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack, about 5 minutes for each acquisition build, 7 to 17 for the tracking bank and 7 for the front end |
-| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute for each acquisition build and 2 to 3 for the tracking bank, while the front end's proofs end undecided (`make eq-synth` for the synthesized netlists) |
+| `make eq` | equivalence of each routed netlist with its RTL, the macros compared at their pins, about a minute for each acquisition build, 2 to 3 for the tracking bank and 2 for the front end unit by unit (`make eq-synth` for the synthesized netlists) |
 | `make gl` | the synthesized default netlist from an unknown start state: one L = 16, K = 1 job checked against the model (`gl-test`, about 25 minutes) and the control outputs through reset (`gl-reset`); the synthesized tracking netlist: a two-channel test from a random start state (`gl-trk-test`, about 17 minutes) and its reset run from an unknown state (`gl-trk-reset`); the synthesized front end netlist: a shortened random case from a random start state (`gl-im-test`, about 10 minutes) and its reset run from an unknown state (`gl-im-reset`) |
 | `make test-top-<module>`, `make test-stripped-<module>`, `make test-trk-<module>`, `make test-im-<module>` | one top-level test module |
 
@@ -371,6 +398,21 @@ Acquisition engine:
 - Coverage is measured on the default build only. Verilator 5.052 counts an
   `if` or `case` arm that ends in `return` as never hit, so a few arms that
   the tests do reach show as misses.
+- The reset race into the replica RAM cannot be simulated. `make lint-ram-pins`
+  checks structurally that no asynchronously reset flop reaches the macro's
+  address or write data. That the enables can only fall at a reset
+  assertion is by construction and read, not checked, and bound assertions
+  check in simulation that each copy without reset equals its original. A
+  reset inside the macro's setup window can still leave the word pair being
+  written undefined, as the specification states.
+- After a held result stream the top checker allows 28,928 idle cycles for
+  the last report: the result FIFO, the map's sweep and one report bound of
+  14,064 cycles for each corner-turn buffer. That one buffer's pass fits the
+  report bound is measured (13,169 cycles at L = 32), not proved, and the
+  proofs leave report time to simulation.
+- In the stripped build the result FIFO takes six five-beat reports, so in
+  `test_bba_stream.long_hold_seven_jobs` the first L = 32 job is mapped
+  before the release and the case holds one corner-turn buffer, not two.
 
 Tracking channel bank:
 
@@ -400,6 +442,10 @@ Tracking channel bank:
   largest loop gain is one word per discriminator step, and an FLL pull in
   from 0.2/T at the tests' 31 us integrations takes about 140 dumps. Shifts
   0 to 15 are accepted by the block but covered by no test.
+- The reset race into the code store is covered as for the acquisition
+  engine: `make lint-ram-pins` checks the address and write data pins, the
+  enables are read, not checked, and a reset inside the macro's setup window
+  can leave the row being written undefined.
 
 Interference-mitigation front end:
 
