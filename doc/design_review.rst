@@ -297,8 +297,8 @@ was built, and TR-12, found in the released design, entered the same way.
        cleared address, a row of another slot.
      - data corruption
      - The macro's address and write data come only from flops without an
-       asynchronous reset, and its enables are gated by a flop that the
-       reset clears, so a reset assertion can change only the enables.
+       asynchronous reset, and each term of its enables holds a flop that
+       the reset clears, so a reset assertion can only take the enables low.
      - ``make lint-ram-pins``
 
 Checks that held
